@@ -27,6 +27,9 @@ TOP_TESTS := \
 	axi_errors \
 	out_backpressure
 
+# each further test file lists its own tests
+include $(sort $(wildcard dv/tb/tests_*.mk))
+
 # the same file list for Verilator and for the project's simulator
 tb_files = -F rtl/mgz_$(1).f -F rtl/sim_checkers.f +incdir+dv/tb -F dv/tb/tb.f
 

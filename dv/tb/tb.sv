@@ -287,6 +287,19 @@ module tb #(
   `include "tb_env.svh"
   `include "tb_tests_regs.svh"
   `include "tb_tests_frames.svh"
+  `include "tb_tests_modes.svh"
+  `include "tb_tests_periph.svh"
+  `include "tb_tests_perf.svh"
+
+  // each test file dispatches its own tests
+  task automatic run_test(input string name);
+    bit found;
+    run_frames_test(name, found);
+    if (!found) run_modes_test(name, found);
+    if (!found) run_periph_test(name, found);
+    if (!found) run_perf_test(name, found);
+    if (!found) tb_error($sformatf("unknown test '%s'", name));
+  endtask
 
   function automatic void finish_test();
     string limit_note = "";

@@ -474,7 +474,8 @@
     wait_idle(200, ok);
   endtask
 
-  task automatic run_test(input string name);
+  task automatic run_frames_test(input string name, output bit found);
+    found = 1'b1;
     case (name)
       "regs_reset": test_regs_reset();
       "regs_access": test_regs_access();
@@ -498,6 +499,6 @@
       "refuse_inflight": test_refuse_inflight();
       "axi_errors": test_axi_errors();
       "out_backpressure": test_out_backpressure();
-      default: tb_error($sformatf("unknown test '%s'", name));
+      default: found = 1'b0;
     endcase
   endtask

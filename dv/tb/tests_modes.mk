@@ -1,0 +1,2 @@
+# top-level tests of tb_tests_modes.svh
+TOP_TESTS +=

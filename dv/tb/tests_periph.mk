@@ -1,0 +1,2 @@
+# top-level tests of tb_tests_periph.svh
+TOP_TESTS +=
