@@ -87,8 +87,9 @@ covering test marked *planned* does not exist yet and is listed in
      - requirement missed
      - Groups are stored in natural lane order; a parity tile is Q groups by
        24 lanes, sized from QPSK 1/4 and 8PSK 3/5 normal.
-     - ``test-inpath`` full-rate runs with parity reordering; planned: the
-       ``s2_tiles`` case at the top level
+     - ``test-inpath`` full-rate runs with parity reordering and
+       ``test-top input_rate`` (8PSK 3/5 normal among its frames); planned:
+       the ``s2_tiles`` case at the top level
    * - R-08
      - In-order issue stalled every circulant behind a conflicting one.
      - requirement missed
@@ -103,8 +104,8 @@ covering test marked *planned* does not exist yet and is listed in
      - The throughput test uses decoder-bound 1024-QAM or 4096-QAM normal
        frames with ten or more average iterations, counts from first to last
        issue over 40 frames and excludes squashed circulants.
-     - ``test-decoder-issue`` (decoder alone); planned: ``top_throughput``
-       at the top level
+     - ``test-decoder-issue`` (decoder alone) and ``test-top throughput``
+       (the ``top_throughput`` case, both builds)
    * - R-10
      - A group touched ``dv`` times an iteration needs about
        ``dv * (P + d + 1)`` cycles. A short rate-9/10 code with degree-4
@@ -114,8 +115,8 @@ covering test marked *planned* does not exist yet and is listed in
      - The code builder checks the bound for every group and builds within it.
        The team's short 9/10 code (K = 14,760, 41 information groups, four
        layers) uses weight-2 blocks, one layer touched twice and another once.
-     - the code builder's bound check (``make model-codes``) and
-       ``test-decoder-hazard``
+     - the code builder's bound check (``make model-codes``),
+       ``test-decoder-hazard`` and ``test-top hazard_share`` (both builds)
    * - R-11
      - Short DVB codes with few row groups have weight-2 and weight-3 blocks,
        so a group appears more than once in a layer, which the plan refused.

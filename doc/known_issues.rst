@@ -9,8 +9,19 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. Two reach checks of ``make
-formal``, which is not part of CI, fail:
+Two tests of ``make test`` fail:
+
+- ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
+  3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
+  deinterleaver, so the case stops after its third frame. The memory lane
+  also leaves 77 cycles between back-to-back frames, 12 of them idle, where
+  the specification allows only the 65 header and table words. The three
+  frames that reached the demapper were taken without a stall.
+- ``test-top input_rate``: with both lanes at once every frame is taken
+  without a stall at the demapper, but the memory lane leaves idle cycles
+  between back-to-back frames (75 to 77 cycles where 65 beats are allowed).
+
+Two reach checks of ``make formal``, which is not part of CI, fail:
 
 - ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
   reach a frame that waits on the previous frame's write, so the hazard
@@ -99,10 +110,6 @@ Missed targets
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
   and seven units miss on the ideal-clock figure of their netlist
   (``make synth-<unit>``). No layout has been run.
-- Throughput: the 92% issue share and the 8% hazard share are measured on
-  the decoder alone with an ideal pool (``make test-decoder-issue``,
-  ``make test-decoder-hazard``), not yet at the top level with 40 frames of
-  the ``top_throughput`` case.
 - Accuracy: the 0.3 dB bound is measured on the reference model
   (``make accuracy``), which the decoder matches bit for bit on every tested
   frame, and not on RTL simulations of 500 frames a point.
@@ -128,10 +135,8 @@ Features not built yet
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and
   that such a read returns the old word.
-- The top-level throughput test (``top_throughput``, 40 decoder-bound frames
-  on eight streams) exists as a model case but has no testbench run yet.
 - Covering tests of the design review still planned: a formal proof of no
   read with a write in flight across a frame switch (R-01), a shadow-bank
   rewrite during a stream that alternates codes (R-03), more (code,
-  modulation) pairs than code slots (R-05), and the ``s2_tiles`` and
-  ``top_throughput`` cases at the top level (R-07, R-09).
+  modulation) pairs than code slots (R-05), and the ``s2_tiles`` case at the
+  top level (R-07).

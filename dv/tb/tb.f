@@ -5,4 +5,5 @@ tb_sat_source.sv
 tb_irq_watch.sv
 tb_port_monitor.sv
 tb_scoreboard.sv
+tb_perf_monitor.sv
 tb.sv

@@ -1,2 +1,6 @@
 # top-level tests of tb_tests_perf.svh
-TOP_TESTS +=
+TOP_TESTS += \
+	hazard_share \
+	input_rate \
+	input_rate_memory \
+	throughput
