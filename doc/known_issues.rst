@@ -17,9 +17,13 @@ Two tests of ``make test`` fail:
   also leaves 77 cycles between back-to-back frames, 12 of them idle, where
   the specification allows only the 65 header and table words. The three
   frames that reached the demapper were taken without a stall.
-- ``test-top input_rate``: with both lanes at once every frame is taken
-  without a stall at the demapper, but the memory lane leaves idle cycles
-  between back-to-back frames (75 to 77 cycles where 65 beats are allowed).
+- ``test-top input_rate``: with both lanes at once the demapper takes every
+  cell without a stall, but in the large build the bit deinterleaver refuses
+  satellite-lane LLR beats for 1 or 2 cycles inside four of the nine
+  satellite frames (8PSK 3/5 and 16APSK 3/4 in DVB-S2 style, 16-QAM and
+  64-QAM), which the demapper's queue absorbs, and the memory lane leaves 2
+  to 12 idle cycles between back-to-back frames besides the 65 header and
+  table words.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:
 
