@@ -53,11 +53,6 @@ Weaknesses found by probes
 
 These do not fail a test today.
 
-- The pool and output bench fails in the project's simulator when the pool
-  starts from a random state (first-touch reads return other LLRs), while it
-  passes from Verilator's random start state and from the simulator's own.
-  The cause is not found; ``sim-poolout`` therefore starts from the
-  simulator's own state.
 - At a frame start the decoder's issue window holds only the descriptors
   fetched so far, because the fetch runs at the issue rate, so a hazard on
   the oldest entry in the first iteration can cost a cycle that a full window

@@ -10,6 +10,8 @@ module tb_poolout
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RING_SIZE = 5;
   localparam logic [AXI_ADDR_W-1:0] RING_BASE = 40'h12_3400_0000;
+  localparam int unsigned GROUP_RANDOM_WORDS = (CIRC_SIZE * LLR_W + 31) / 32;
+  localparam int unsigned LANE_RANDOM_WORDS = (CIRC_SIZE + 31) / 32;
 
   typedef enum int {
     PLAN_GOOD,

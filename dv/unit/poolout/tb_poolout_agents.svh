@@ -97,10 +97,23 @@ task automatic send_chunk(input mgz_chunk_t value);
   chunk_valid = 1'b0;
 endtask
 
+// every bit set, so that no check depends on what the store held before
+function automatic logic [CIRC_SIZE*LLR_W-1:0] random_group();
+  logic [GROUP_RANDOM_WORDS*32-1:0] words;
+  for (int w = 0; w < GROUP_RANDOM_WORDS; w++) words[32*w+:32] = $urandom;
+  return words[CIRC_SIZE*LLR_W-1:0];
+endfunction
+
+function automatic logic [CIRC_SIZE-1:0] random_lanes();
+  logic [LANE_RANDOM_WORDS*32-1:0] words;
+  for (int w = 0; w < LANE_RANDOM_WORDS; w++) words[32*w+:32] = $urandom;
+  return words[CIRC_SIZE-1:0];
+endfunction
+
 task automatic fill_group(input int sub, input int group);
   logic [CIRC_SIZE*LLR_W-1:0] data;
   mgz_chunk_t value;
-  for (int w = 0; w < CIRC_SIZE * LLR_W / 32; w++) data[32*w+:32] = $urandom;
+  data = random_group();
   tb_llr[sub][group] = data;
   tb_filled[sub][group] = 1;
   for (int c = 0; c < CHUNKS_PER_GROUP; c++) begin
@@ -220,11 +233,11 @@ task automatic seq_loop();
     end
 
     for (int g = 0; g < groups; g++) begin
-      for (int w = 0; w < CIRC_SIZE / 32 + 1; w++) value[w*32+:32] = $urandom;
+      value = random_lanes();
       tb_hd[sub][g] = value;
       if (split_hd_writes && $urandom_range(0, 1) == 0) begin
         for (int w = HD_WORDS - 1; w >= 0; w--) begin
-          for (int n = 0; n < CIRC_SIZE / 32 + 1; n++) noise[n*32+:32] = $urandom;
+          noise = random_lanes();
           hd_valid = 1;
           hd_subslot = SUBSLOT_W'(sub);
           hd_group = GROUP_W'(g);
