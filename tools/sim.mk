@@ -54,11 +54,9 @@ sim-bch: $(BCH_BUILD)/vectors.txt
 
 .PHONY: sim-poolout sim-inpath
 
-# the pool bench fails in this simulator from a random start state of the
-# pool (see the known issues), so it starts from the simulator's own state
 sim-poolout:
-	$(call sim_run,poolout-large,tb_poolout,none,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=8 -GSLOTS=6 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
-	$(call sim_run,poolout-small,tb_poolout,none,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=2 -GSLOTS=3 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
+	$(call sim_run,poolout-large,tb_poolout,mgz_pool,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=8 -GSLOTS=6 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
+	$(call sim_run,poolout-small,tb_poolout,mgz_pool,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=2 -GSLOTS=3 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
 	$(call sim_total,sim-poolout,poolout-large poolout-small)
 
 # one run a scenario, each with its reference vectors; a run passes on its
