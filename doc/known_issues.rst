@@ -23,8 +23,9 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). One is equivalent and
-waived; each other one is a gap in its bench that needs a new test.
+by the bench named in their row (``make mutants``). Three are equivalent, of
+which one is waived; each other one is a gap in its bench that needs a new
+test.
 
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
@@ -35,12 +36,14 @@ waived; each other one is a gap in its bench that needs a new test.
   no test has two gaps in consecutive frames that add up past the timeout.
 - ``mutant M19``: the reset value of the satellite lane's loss marker is
   inverted, and no test sees a difference after a reset.
-- ``mutant M12``: the BCH read-port arbiter stops alternating; the bench
-  checks results, not the order of the two readers' turns.
-- ``mutant M21``: the reset value of the BCH syndrome skip flag is inverted,
-  and no test sees a difference after a reset.
-- ``mutant M26``: the reset value of the Chien search's fail flag is
-  inverted, and no test sees a difference after a reset.
+- ``mutant M21``: equivalent, not waived yet. The syndrome skip flag is read
+  only while the syndrome stage holds a frame, and accepting a frame writes
+  it, so its reset value never reaches an output. The limit of two waivers
+  would be passed with it.
+- ``mutant M26``: equivalent, not waived yet. The search's fail flag is read
+  only with its done pulse, and the cycle that raises done also writes the
+  flag, so its reset value never reaches an output. The limit of two waivers
+  would be passed with it.
 - ``mutant M15``: the column-row setup-busy term becomes an and; the bench
   never has a cell arrive during the column setup.
 - ``mutant M17``: the reset value of the decoder's convergence accumulator is
@@ -72,9 +75,10 @@ These do not fail a test today.
   is read, its column-row slot-full stall and the four-cycle hold of a lane's
   next header are never triggered by its bench. A column-row column whose two
   run ends fall in consecutive rows may stall the input for a cycle.
-- The BCH decoder's check of a Berlekamp-Massey length above ``t`` cannot be
-  told apart by a test, because such frames also fail the root count, and a
-  locator whose degree is below its length cannot come from a received word.
+- At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
+  told apart from a failed root count, so the length check is tested on the
+  Berlekamp-Massey stage alone, with syndrome sets drawn directly
+  (``tb_bch_bm`` in ``make test-bch``).
 - A second satellite frame start lost while the cell FIFO is still full,
   before the first loss marker fits, is not counted.
 - The cell input bench simulates the large build's parameters only.

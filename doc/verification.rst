@@ -30,7 +30,11 @@ state with assertions on. Assertions sit in checker modules bound to each
 unit.
 
 The decoder, the BCH decoder and the input datapath also have benches of
-their own, because their corner cases are hard to reach from the ports.
+their own, because their corner cases are hard to reach from the ports. The
+Berlekamp-Massey stage has a further bench that loads syndrome sets drawn
+directly rather than computed from a received word, so that the final length
+``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
+from a separate textbook Berlekamp-Massey over galois fields.
 
 Running
 -------

@@ -45,6 +45,10 @@ module mgz_bch_chk
   int requests_open_q;
   int syn_streak_q;
   int cor_streak_q;
+  logic contended_accept;
+  logic contended_seen_q;
+  logic contended_cor_q;
+  logic port_held_q;
 
   // frames accepted and not yet reported, oldest first
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,6 +79,24 @@ module mgz_bch_chk
           int'(bch_pool_result_valid);
       requests_open_q <= requests_open_q + int'(out_bch_req_valid && bch_out_req_ready) -
           int'(bch_out_valid && out_bch_ready && bch_out_last);
+    end
+  end
+
+  // winner of the last accepted read that both readers wanted
+  assign contended_accept = syn_arb_req_s0 && cor_arb_req_s0 &&
+      (arb_syn_grant_s0 || arb_cor_grant_s0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      contended_seen_q <= 1'b0;
+      contended_cor_q <= 1'b0;
+      port_held_q <= 1'b0;
+    end else begin
+      port_held_q <= bch_pool_hd_rd_valid && !pool_bch_hd_rd_ready;
+      if (contended_accept) begin
+        contended_seen_q <= 1'b1;
+        contended_cor_q <= arb_cor_grant_s0;
+      end
     end
   end
 
@@ -131,6 +153,11 @@ module mgz_bch_chk
   // a waiting reader is served by the second accepted read at the latest
   assert property (@(posedge clk) disable iff (!rst_n) syn_streak_q <= 1 && cor_streak_q <= 1)
   else $error("read port not shared in turn");
+
+  // both readers waiting: turns alternate, and a read held for ready keeps its turn
+  assert property (@(posedge clk) disable iff (!rst_n)
+    contended_accept && contended_seen_q && !port_held_q |-> arb_cor_grant_s0 != contended_cor_q)
+  else $error("read port turns do not alternate");
 
   // error list never above t
   assert property (@(posedge clk) disable iff (!rst_n)
