@@ -47,10 +47,11 @@ sim-decoder: $(DECODER_OUT)/vectors/count.txt
 	$(call sim_run,decoder-small,tb_decoder,mgz_ldpc,-GLANES=90 +seed=$(SIM_SEED) +vectors=$(DECODER_OUT)/vectors $(DECODER_SRC))
 	$(call sim_total,sim-decoder,decoder-large decoder-small)
 
-sim-bch: $(BCH_BUILD)/vectors.txt
+sim-bch: $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/bm_vectors.txt
 	$(call sim_run,bch-large,tb_bch,mgz_bch,-GLANES=360 -GCHIEN_PAR=90 +vectors=$(BCH_BUILD)/vectors.txt +seed=$(SIM_SEED) +hd_ready_pct=70 +out_ready_pct=60 $(BCH_RTL) $(BCH_TB))
 	$(call sim_run,bch-small,tb_bch,mgz_bch,-GLANES=90 -GCHIEN_PAR=30 -GSLOTS=3 +vectors=$(BCH_BUILD)/vectors.txt +seed=$(SIM_SEED) +hd_ready_pct=50 +out_ready_pct=35 $(BCH_RTL) $(BCH_TB))
-	$(call sim_total,sim-bch,bch-large bch-small)
+	$(call sim_run,bch-bm,tb_bch_bm,mgz_bch_bm,+vectors=$(BCH_BUILD)/bm_vectors.txt $(BCH_BM_RTL) $(BCH_BM_TB))
+	$(call sim_total,sim-bch,bch-large bch-small bch-bm)
 
 .PHONY: sim-poolout sim-inpath
 
