@@ -25,11 +25,8 @@ module mgz_cellin_sat_fifo
   localparam int unsigned ENTRY_W = $bits(mgz_cellin_sat_entry_t);
   localparam int unsigned FIFO_ADDR_W = $clog2(SAT_FIFO_DEPTH);
 
-  typedef struct packed {
-    logic valid;
-    logic lost_start;
-    logic [SAT_TUSER_W-1:0] tuser;
-  } pending_marker_t;
+  localparam int unsigned FIELDS = 2 ** STREAM_W;
+  localparam int unsigned FIELD_SELECT_W = STREAM_W;
 
   // full is watched by the bound checker only, the core side drains the
   // crossing faster than the port can fill it
@@ -56,8 +53,19 @@ module mgz_cellin_sat_fifo
   logic fifo_empty;
   logic data_room;
 
-  pending_marker_t pending_q;
+  // losses not yet recorded by a marker: the frame in assembly, and a count
+  // of lost frame starts for every stream field
+  logic lost_cells_q;
+  logic [FIELDS-1:0] lost_owed_q;
+  logic [INDEX_W-1:0] lost_count_q[FIELDS];
   logic discard_q;
+
+  logic marker_due;
+  logic [FIELD_SELECT_W-1:0] owed_field;
+  logic [STREAM_W-1:0] crossing_field;
+  logic lose_start;
+  logic lose_cells;
+  logic owed_written;
 
   // satellite side, the port never waits outside reset
   assign s_axis_tready = sat_rst_n;
@@ -98,35 +106,62 @@ module mgz_cellin_sat_fifo
   assign sat_reset = !read_rst_n_sync;
   assign fifo_lane_sat_reset = sat_reset;
 
-  // tail, one entry is kept back so that an overflow marker always fits
+  // tail, one entry is kept back so that a marker always fits
   assign crossing_tuser = crossing_data[CROSSING_W-1:32];
   assign crossing_start = crossing_tuser[0];
+  assign crossing_field = crossing_tuser[SAT_TUSER_W-1:8];
   assign data_room = (fifo_stored < (FIFO_ADDR_W + 1)'(SAT_FIFO_DEPTH - 1));
+  assign marker_due = lost_cells_q || (lost_owed_q != '0);
 
+  // owed markers leave lowest stream field first
+  always_comb begin
+    owed_field = '0;
+    for (int field = FIELDS - 1; field >= 0; field--) begin
+      if (lost_owed_q[field]) begin
+        owed_field = FIELD_SELECT_W'(field);
+      end
+    end
+  end
+
+  // a marker of lost cells carries no count; one of lost frame starts carries
+  // their number in tdata, where 0 stands for 2**INDEX_W
   always_comb begin
     crossing_pop = 1'b0;
     fifo_push = 1'b0;
     fifo_push_entry = '{marker: 1'b0, tuser: crossing_tuser, tdata: crossing_data[31:0]};
+    lose_start = 1'b0;
+    lose_cells = 1'b0;
+    owed_written = 1'b0;
     if (!sat_reset) begin
-      if (pending_q.valid && fifo_room) begin
+      if (marker_due && fifo_room) begin
         fifo_push = 1'b1;
-        fifo_push_entry = '{
-            marker: 1'b1,
-            tuser: {pending_q.tuser[SAT_TUSER_W-1:1], pending_q.lost_start},
-            tdata: '0
-        };
+        if (lost_cells_q) begin
+          fifo_push_entry = '{marker: 1'b1, tuser: '0, tdata: '0};
+        end else begin
+          owed_written = 1'b1;
+          fifo_push_entry = '{
+              marker: 1'b1,
+              tuser: {owed_field, 7'd0, 1'b1},
+              tdata: 32'(lost_count_q[owed_field])
+          };
+        end
       end else if (crossing_valid) begin
         crossing_pop = 1'b1;
-        if (!pending_q.valid && !(discard_q && !crossing_start)) begin
+        if (marker_due) begin
+          lose_start = crossing_start;
+        end else if (!(discard_q && !crossing_start)) begin
           if (data_room) begin
             fifo_push = 1'b1;
           end else if (fifo_room) begin
             fifo_push = 1'b1;
             fifo_push_entry = '{
                 marker: 1'b1,
-                tuser: {crossing_tuser[SAT_TUSER_W-1:1], crossing_start},
-                tdata: '0
+                tuser: crossing_start ? {crossing_field, 7'd0, 1'b1} : '0,
+                tdata: crossing_start ? 32'd1 : 32'd0
             };
+          end else begin
+            lose_start = crossing_start;
+            lose_cells = !crossing_start;
           end
         end
       end
@@ -135,28 +170,39 @@ module mgz_cellin_sat_fifo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
-      discard_q <= 1'b0;
+      lost_cells_q <= 1'b0;
+      discard_q    <= 1'b0;
     end else if (sat_reset) begin
-      pending_q <= '0;
-      discard_q <= 1'b0;
-    end else if (pending_q.valid && fifo_room) begin
-      pending_q <= '0;
-    end else if (crossing_pop) begin
-      if (pending_q.valid) begin
-        // a second frame start lost before the marker is written is not recorded
-        if (crossing_start && !pending_q.lost_start) begin
-          pending_q.lost_start <= 1'b1;
-          pending_q.tuser      <= crossing_tuser;
-        end
-      end else if (!(discard_q && !crossing_start)) begin
-        if (data_room) begin
-          discard_q <= 1'b0;
-        end else begin
-          discard_q <= 1'b1;
-          if (!fifo_room) begin
-            pending_q <= '{valid: 1'b1, lost_start: crossing_start, tuser: crossing_tuser};
-          end
+      lost_cells_q <= 1'b0;
+      discard_q    <= 1'b0;
+    end else begin
+      if (fifo_push && fifo_push_entry.marker && !fifo_push_entry.tuser[0]) begin
+        lost_cells_q <= 1'b0;
+      end else if (lose_cells) begin
+        lost_cells_q <= 1'b1;
+      end
+      if (crossing_pop && !marker_due && !(discard_q && !crossing_start)) begin
+        discard_q <= !data_room;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_owed_q <= '0;
+      for (int field = 0; field < FIELDS; field++) begin
+        lost_count_q[field] <= '0;
+      end
+    end else if (sat_reset) begin
+      lost_owed_q <= '0;
+    end else begin
+      for (int field = 0; field < FIELDS; field++) begin
+        if (lose_start && (crossing_field == FIELD_SELECT_W'(field))) begin
+          lost_owed_q[field] <= 1'b1;
+          lost_count_q[field] <= lost_owed_q[field] ? lost_count_q[field] + INDEX_W'(1)
+              : INDEX_W'(1);
+        end else if (owed_written && (owed_field == FIELD_SELECT_W'(field))) begin
+          lost_owed_q[field] <= 1'b0;
         end
       end
     end

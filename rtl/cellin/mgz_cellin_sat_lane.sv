@@ -56,6 +56,8 @@ module mgz_cellin_sat_lane
   head_state_e state_q;
   logic discard_q;
   logic marker_q;
+  logic [INDEX_W-1:0] drops_left_q;
+  logic last_drop;
   logic reset_hit_q;
   // the outcome and error fields are not needed after the grant
   // verilator lint_off UNUSEDSIGNAL
@@ -79,6 +81,10 @@ module mgz_cellin_sat_lane
   assign head_start = head.tuser[0];
   assign head_stream = head.tuser[SAT_TUSER_W-1:8];
   assign cell_last = (count_q == grant_q.cells - CELL_COUNT_W'(1));
+
+  // a marker of lost frame starts asks for one drop per start; a count of 0
+  // stands for 2**INDEX_W
+  assign last_drop = (drops_left_q == INDEX_W'(1));
 
   // gap timeout, counted while a frame waits for its next cell
   assign gap_expired = (regs_all_global_cfg.sat_gap_timeout != '0)
@@ -142,8 +148,8 @@ module mgz_cellin_sat_lane
         end
       end
       HEAD_ADMIT: begin
-        if (admit_sat_done && !reset_hit_q && (marker_q
-            || (admit_lane_grant.outcome != ADMIT_GRANTED))) begin
+        if (admit_sat_done && !reset_hit_q && ((marker_q && last_drop)
+            || (!marker_q && (admit_lane_grant.outcome != ADMIT_GRANTED)))) begin
           lane_fifo_pop = 1'b1;
         end
       end
@@ -179,6 +185,7 @@ module mgz_cellin_sat_lane
       state_q         <= HEAD_IDLE;
       discard_q       <= 1'b0;
       marker_q        <= 1'b0;
+      drops_left_q    <= '0;
       reset_hit_q     <= 1'b0;
       grant_q         <= '0;
       count_q         <= '0;
@@ -196,8 +203,9 @@ module mgz_cellin_sat_lane
           end else if (fifo_lane_head_valid) begin
             if (head.marker) begin
               if (head.tuser[0]) begin
-                marker_q <= 1'b1;
-                state_q  <= HEAD_ADMIT;
+                marker_q     <= 1'b1;
+                drops_left_q <= head.tdata[INDEX_W-1:0];
+                state_q      <= HEAD_ADMIT;
               end
             end else if (head_start) begin
               marker_q <= 1'b0;
@@ -209,8 +217,11 @@ module mgz_cellin_sat_lane
           if (admit_sat_done) begin
             grant_q <= admit_lane_grant;
             count_q <= '0;
+            drops_left_q <= drops_left_q - INDEX_W'(1);
             if (!marker_q && (admit_lane_grant.outcome == ADMIT_GRANTED)) begin
               state_q <= HEAD_HDR;
+            end else if (marker_q && !last_drop && !reset_hit_q) begin
+              state_q <= HEAD_ADMIT;
             end else begin
               discard_q <= 1'b1;
               state_q   <= HEAD_IDLE;

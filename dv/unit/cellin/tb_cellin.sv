@@ -1,10 +1,11 @@
 `timescale 1ps / 1ps
 
-module tb_cellin;
+module tb_cellin #(
+    parameter int unsigned STREAMS = 8,
+    parameter int unsigned SLOTS   = 6
+);
   import mgz_pkg::*;
 
-  localparam int unsigned STREAMS = 8;
-  localparam int unsigned SLOTS = 6;
   localparam int unsigned CORE_PERIOD = 2222;
   localparam int unsigned SAT_PERIOD = 4450;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
@@ -84,6 +85,7 @@ module tb_cellin;
   logic [31:0] tbl_rd_data;
   mgz_bank_use_t bank_admit;
   logic [STREAMS-1:0][INDEX_W-1:0] desc_rd_index;
+  logic [STREAMS-1:0][INDEX_W-1:0] next_index_out;
   logic [STREAMS-1:0] ring_error;
   logic [STREAMS-1:0] stream_busy;
   logic cellin_idle;
@@ -140,6 +142,7 @@ module tb_cellin;
       .regs_cellin_tbl_rd_data    (tbl_rd_data),
       .cellin_regs_bank_admit     (bank_admit),
       .cellin_regs_desc_rd_index  (desc_rd_index),
+      .cellin_regs_next_index     (next_index_out),
       .cellin_regs_ring_error     (ring_error),
       .cellin_regs_stream_busy    (stream_busy),
       .cellin_regs_idle           (cellin_idle),
@@ -161,6 +164,7 @@ module tb_cellin;
   int passed = 0;
   int failed = 0;
   string current_test = "";
+  int next_index[STREAMS];
   int test_errors = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -628,6 +632,11 @@ module tb_cellin;
 
   task automatic end_test();
     expect_quiet();
+    for (int s = 0; s < STREAMS; s++) begin
+      if (next_index_out[s] != INDEX_W'(next_index[s])) begin
+        error($sformatf("stream %0d next index %0d, expected %0d", s, next_index_out[s], next_index[s]));
+      end
+    end
     if (test_errors == 0) begin
       passed++;
       $display("PASS %s", current_test);

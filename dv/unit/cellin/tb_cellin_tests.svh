@@ -4,7 +4,15 @@
   localparam int unsigned RING_SIZE = 8;
   localparam int unsigned SET_BITS[8] = '{12, 8, 2, 7, 12, 10, 6, 12};
 
-  int next_index[STREAMS];
+  // stream roles; the small build has one satellite and one memory stream,
+  // so every role of a kind falls on it
+  function automatic int sat_stream(int role);
+    return (STREAMS > 2) ? role : 0;
+  endfunction
+
+  function automatic int mem_stream(int role);
+    return (STREAMS > 2) ? 4 + role : 1;
+  endfunction
   bit skip_bank_check = 1'b0;
   int frame_tag = 0;
   longint unsigned cell_cursor = 0;
@@ -21,7 +29,7 @@
     for (int s = 0; s < STREAMS; s++) begin
       stream_cfg[s] = '0;
       stream_cfg[s].enable = 1'b1;
-      stream_cfg[s].source = (s < 4) ? LANE_SAT : LANE_MEM;
+      stream_cfg[s].source = (s < STREAMS / 2) ? LANE_SAT : LANE_MEM;
       stream_cfg[s].sat_noise_scale = NOISE_W'(16'h0100 + s);
       stream_cfg[s].iter_cap = ITER_W'(50 - s);
       stream_cfg[s].iter_budget = ITER_W'(10 + s);
@@ -196,14 +204,14 @@
     logic [31:0] sent[3][$];
     begin_test("sat_frames_on_two_streams");
     sat_idle_percent = 20;
-    sat_frame_cells(1, 2 + 8, frame_cells(2, 2 + 8), sent[0]);
-    sat_frame_cells(3, 4, frame_cells(4, 4), sent[1]);
-    sat_frame_cells(1, 0, frame_cells(0, 0), sent[2]);
+    sat_frame_cells(sat_stream(1), 2 + 8, frame_cells(2, 2 + 8), sent[0]);
+    sat_frame_cells(sat_stream(3), 4, frame_cells(4, 4), sent[1]);
+    sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent[2]);
     sat_idle_percent = 0;
     wait_idle();
-    check_sat_frame(1, 10, sent[0]);
-    check_sat_frame(3, 4, sent[1]);
-    check_sat_frame(1, 0, sent[2]);
+    check_sat_frame(sat_stream(1), 10, sent[0]);
+    check_sat_frame(sat_stream(3), 4, sent[1]);
+    check_sat_frame(sat_stream(1), 0, sent[2]);
     end_test();
   endtask
 
@@ -216,34 +224,35 @@
     sat_frame_cells(0, 41, 30, sent);
     sat_frame_cells(0, 42, 30, sent);
     sat_frame_cells(0, 0, 30, sent_cut);
-    sat_frame_cells(4, 0, 30, sent);
-    stream_cfg[1].pause = 1'b1;
-    sat_frame_cells(1, 0, 30, sent);
+    sat_frame_cells(mem_stream(0), 0, 30, sent);
+    stream_cfg[sat_stream(1)].pause = 1'b1;
+    sat_frame_cells(sat_stream(1), 0, 30, sent);
     cycles(40);
-    stream_cfg[1].pause = 1'b0;
-    stream_cfg[3].enable = 1'b0;
-    sat_frame_cells(3, 0, 30, sent);
+    stream_cfg[sat_stream(1)].pause = 1'b0;
+    stream_cfg[sat_stream(3)].enable = 1'b0;
+    sat_frame_cells(sat_stream(3), 0, 30, sent);
     cycles(40);
-    stream_cfg[3].enable = 1'b1;
+    stream_cfg[sat_stream(3)].enable = 1'b1;
     global_cfg.enable = 1'b0;
-    sat_frame_cells(3, 0, 30, sent);
+    sat_frame_cells(sat_stream(3), 0, 30, sent);
     cycles(40);
     global_cfg.enable = 1'b1;
     wait_idle();
     expect_event(EVT_DROP, 0, DROP_UNMAPPED);
     expect_event(EVT_DROP, 0, DROP_UNMAPPED);
     expect_event(EVT_DROP, 0, DROP_UNMAPPED);
-    expect_event(EVT_DROP, 4, DROP_DISABLED);
-    expect_event(EVT_DROP, 1, DROP_PAUSED);
-    expect_event(EVT_DROP, 3, DROP_DISABLED);
-    expect_event(EVT_DROP, 3, DROP_DISABLED);
+    expect_event(EVT_DROP, mem_stream(0), DROP_DISABLED);
+    expect_event(EVT_DROP, sat_stream(1), DROP_PAUSED);
+    expect_event(EVT_DROP, sat_stream(3), DROP_DISABLED);
+    expect_event(EVT_DROP, sat_stream(3), DROP_DISABLED);
+    // indices in the order the frames were sent, since roles may share a stream
     next_index[0] += 3;
-    next_index[4] += 1;
-    next_index[1] += 1;
-    next_index[3] += 2;
     // the short frame on stream 0 was cut by the next frame start
     check_sat_frame(0, 0, sent_cut, 1, 30);
     expect_event(EVT_DROP, 0, DROP_EARLY_START);
+    next_index[mem_stream(0)] += 1;
+    next_index[sat_stream(1)] += 1;
+    next_index[sat_stream(3)] += 2;
     if (err_counts[1] != 8) error($sformatf("%0d satellite drop error pulses, expected 8", err_counts[1]));
     end_test();
   endtask
@@ -254,16 +263,18 @@
     begin_test("sat_drops_by_pool");
     pool_script.push_back('{granted: 1'b0, cause: DROP_NO_SLOT});
     pool_script.push_back('{granted: 1'b0, cause: DROP_QUOTA});
-    sat_frame_cells(2, 1, 40, sent);
-    sat_frame_cells(2, 1, 40, sent);
-    sat_frame_cells(2, 1, frame_cells(1, 1), sent_ok);
+    sat_frame_cells(sat_stream(2), 1, 40, sent);
+    sat_frame_cells(sat_stream(2), 1, 40, sent);
+    sat_frame_cells(sat_stream(2), 1, frame_cells(1, 1), sent_ok);
     wait_idle();
-    expect_alloc(2, LANE_SAT, next_index[2], 1, 1, 1, int'(stream_cfg[2].sat_noise_scale));
-    expect_alloc(2, LANE_SAT, next_index[2] + 1, 1, 1, 1, int'(stream_cfg[2].sat_noise_scale));
-    expect_event(EVT_DROP, 2, DROP_NO_SLOT);
-    expect_event(EVT_DROP, 2, DROP_QUOTA);
-    next_index[2] += 2;
-    check_sat_frame(2, 1, sent_ok);
+    expect_alloc(sat_stream(2), LANE_SAT, next_index[sat_stream(2)], 1, 1, 1,
+                 int'(stream_cfg[sat_stream(2)].sat_noise_scale));
+    expect_alloc(sat_stream(2), LANE_SAT, next_index[sat_stream(2)] + 1, 1, 1, 1,
+                 int'(stream_cfg[sat_stream(2)].sat_noise_scale));
+    expect_event(EVT_DROP, sat_stream(2), DROP_NO_SLOT);
+    expect_event(EVT_DROP, sat_stream(2), DROP_QUOTA);
+    next_index[sat_stream(2)] += 2;
+    check_sat_frame(sat_stream(2), 1, sent_ok);
     end_test();
   endtask
 
@@ -271,12 +282,12 @@
     logic [31:0] sent[$];
     logic [31:0] sent_ok[$];
     begin_test("sat_early_frame_start");
-    sat_frame_cells(1, 0, 500, sent);
-    sat_frame_cells(1, 0, frame_cells(0, 0), sent_ok);
+    sat_frame_cells(sat_stream(1), 0, 500, sent);
+    sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent_ok);
     wait_idle();
-    check_sat_frame(1, 0, sent, 1, 500);
-    expect_event(EVT_DROP, 1, DROP_EARLY_START);
-    check_sat_frame(1, 0, sent_ok);
+    check_sat_frame(sat_stream(1), 0, sent, 1, 500);
+    expect_event(EVT_DROP, sat_stream(1), DROP_EARLY_START);
+    check_sat_frame(sat_stream(1), 0, sent_ok);
     end_test();
   endtask
 
@@ -322,7 +333,7 @@
     sat_frame_cells(0, 1, frame_cells(1, 1), sent);
     cycles(20);
     demap_ready_percent = 100;
-    sat_frame_cells(1, 0, 200, sent_lost);
+    sat_frame_cells(sat_stream(1), 0, 200, sent_lost);
     wait_idle();
     sat_frame_cells(0, 0, frame_cells(0, 0), sent_ok);
     wait_idle();
@@ -330,8 +341,8 @@
     foreach (beats[1][index]) if (beats[1][index].kind == BEAT_CELL) seen++;
     check_sat_frame(0, 1, sent, 1, -1);
     expect_event(EVT_DROP, 0, DROP_OVERFLOW);
-    expect_event(EVT_DROP, 1, DROP_OVERFLOW);
-    next_index[1]++;
+    expect_event(EVT_DROP, sat_stream(1), DROP_OVERFLOW);
+    next_index[sat_stream(1)]++;
     check_sat_frame(0, 0, sent_ok);
     if (seen < SAT_FIFO_DEPTH - 1 + frame_cells(0, 0) || seen > SAT_FIFO_DEPTH + 2 + frame_cells(0, 0)) begin
       error($sformatf("%0d cells delivered, the fifo holds %0d", seen - frame_cells(0, 0), SAT_FIFO_DEPTH));
@@ -339,11 +350,63 @@
     end_test();
   endtask
 
+  task automatic test_sat_lost_starts();
+    logic [31:0] sent[$];
+    logic [31:0] lost[$];
+    logic [31:0] sent_ok[$];
+    int other;
+    begin_test("sat_lost_starts_with_fifo_full");
+    // the demapper holds the lane until the fifo and its last entry are full,
+    // then three frame starts arrive back to back before any marker fits
+    other = int'(STREAMS) - 1;
+    demap_ready_percent = 0;
+    sat_frame_cells(0, 1, frame_cells(1, 1), sent);
+    sat_frame_cells(sat_stream(1), 0, 6, lost);
+    sat_frame_cells(sat_stream(1), 0, 6, lost);
+    sat_frame_cells(other, 0, 6, lost);
+    cycles(20);
+    demap_ready_percent = 100;
+    wait_idle();
+    sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent_ok);
+    wait_idle();
+    check_sat_frame(0, 1, sent, 1, -1);
+    expect_event(EVT_DROP, 0, DROP_OVERFLOW);
+    expect_event(EVT_DROP, sat_stream(1), DROP_OVERFLOW);
+    expect_event(EVT_DROP, sat_stream(1), DROP_OVERFLOW);
+    expect_event(EVT_DROP, other, DROP_OVERFLOW);
+    next_index[sat_stream(1)] += 2;
+    next_index[other] += 1;
+    check_sat_frame(sat_stream(1), 0, sent_ok);
+    if (err_counts[1] != 4) error($sformatf("%0d satellite drop error pulses, expected 4", err_counts[1]));
+    if (err_counts[2] != 0) error("protocol error raised for lost frame starts");
+    end_test();
+  endtask
+
+  task automatic test_sat_stream_field();
+    logic [31:0] sent[$];
+    logic [31:0] sent_ok[$];
+    begin_test("sat_stream_field_range");
+    // the highest stream is taken, and in the small build a field of STREAMS
+    // is a protocol error with neither a drop nor an index
+    sat_frame_cells(int'(STREAMS) - 1, 0, 20, sent);
+    if (STREAMS < 8) sat_frame_cells(int'(STREAMS), 0, 20, sent);
+    sat_frame_cells(0, 0, frame_cells(0, 0), sent_ok);
+    wait_idle();
+    expect_event(EVT_DROP, int'(STREAMS) - 1, DROP_DISABLED);
+    next_index[STREAMS-1]++;
+    check_sat_frame(0, 0, sent_ok);
+    if (err_counts[2] != ((STREAMS < 8) ? 1 : 0)) begin
+      error($sformatf("%0d protocol pulses for the stream field", err_counts[2]));
+    end
+    if (err_counts[1] != 1) error($sformatf("%0d satellite drop pulses, expected 1", err_counts[1]));
+    end_test();
+  endtask
+
   task automatic test_sat_reset();
     logic [31:0] sent[$];
     logic [31:0] sent_ok[$];
     begin_test("sat_reset_mid_frame");
-    sat_frame_cells(3, 0, 600, sent);
+    sat_frame_cells(sat_stream(3), 0, 600, sent);
     cycles(100);
     sat_rst_n_raw = 1'b0;
     repeat (2) @(posedge sat_clk);
@@ -353,11 +416,11 @@
     // a frame that starts in the first cycle in which tready is high
     @(posedge sat_clk);
     while (!s_axis_tready) @(posedge sat_clk);
-    sat_frame_cells(3, 0, frame_cells(0, 0), sent_ok);
+    sat_frame_cells(sat_stream(3), 0, frame_cells(0, 0), sent_ok);
     wait_idle();
-    check_sat_frame(3, 0, sent, 1, 600);
-    expect_event(EVT_DROP, 3, DROP_SAT_RESET);
-    check_sat_frame(3, 0, sent_ok);
+    check_sat_frame(sat_stream(3), 0, sent, 1, 600);
+    expect_event(EVT_DROP, sat_stream(3), DROP_SAT_RESET);
+    check_sat_frame(sat_stream(3), 0, sent_ok);
     end_test();
   endtask
 
@@ -367,7 +430,7 @@
     begin_test("sat_reset_while_table_waits");
     // the demapper holds the table words back while the satellite side resets
     demap_ready_percent = 0;
-    sat_frame_cells(1, 0, 50, sent);
+    sat_frame_cells(sat_stream(1), 0, 50, sent);
     cycles(60);
     sat_rst_n_raw = 1'b0;
     repeat (4) @(posedge sat_clk);
@@ -375,8 +438,8 @@
     cycles(20);
     demap_ready_percent = 100;
     wait_idle();
-    check_sat_frame(1, 0, none, 1, 0);
-    expect_event(EVT_DROP, 1, DROP_SAT_RESET);
+    check_sat_frame(sat_stream(1), 0, none, 1, 0);
+    expect_event(EVT_DROP, sat_stream(1), DROP_SAT_RESET);
     end_test();
   endtask
 
@@ -384,11 +447,11 @@
     logic [31:0] sent[$];
     begin_test("sat_cell_outside_frame");
     // cells after a complete frame, not after a drop, are protocol errors
-    sat_frame_cells(1, 0, frame_cells(0, 0), sent);
+    sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent);
     sat_stray_cell();
     sat_stray_cell();
     wait_idle();
-    check_sat_frame(1, 0, sent);
+    check_sat_frame(sat_stream(1), 0, sent);
     if (err_counts[2] != 2) error($sformatf("%0d protocol pulses, expected 2", err_counts[2]));
     end_test();
   endtask
@@ -399,13 +462,15 @@
     frames[0] = make_mem_frame(0, 0, 16'h0123);
     frames[1] = make_mem_frame(1, 5, 16'h0456);
     frames[2] = make_mem_frame(2, 1, 16'h0789);
-    put_descriptor(4, frames[0], -1, 13);
-    put_descriptor(4, frames[1], -1, 0);
-    put_descriptor(4, frames[2], -1, 250);
+    put_descriptor(mem_stream(0), frames[0], -1, 13);
+    put_descriptor(mem_stream(0), frames[1], -1, 0);
+    put_descriptor(mem_stream(0), frames[2], -1, 250);
     wait_idle();
     check_bursts();
     foreach (frames[index]) check_mem_frame(frames[index]);
-    if (desc_rd_index[4] != 3) error($sformatf("read index %0d, expected 3", desc_rd_index[4]));
+    if (desc_rd_index[mem_stream(0)] != 3) begin
+      error($sformatf("read index %0d, expected 3", desc_rd_index[mem_stream(0)]));
+    end
     end_test();
   endtask
 
@@ -448,9 +513,9 @@
     begin_test("mem_retry_while_refused");
     repeat (3) pool_script.push_back('{granted: 1'b0, cause: DROP_NO_SLOT});
     frame = make_mem_frame(3, 0, 16'h0042);
-    put_descriptor(7, frame);
+    put_descriptor(mem_stream(3), frame);
     wait_idle();
-    repeat (3) expect_alloc(7, LANE_MEM, next_index[7], frame.modcod, 3, 0, 16'h0042);
+    repeat (3) expect_alloc(mem_stream(3), LANE_MEM, next_index[mem_stream(3)], frame.modcod, 3, 0, 16'h0042);
     check_mem_frame(frame);
     end_test();
   endtask
@@ -460,27 +525,27 @@
     logic [AXI_ADDR_W-1:0] entry;
     int rd_before;
     begin_test("mem_descriptor_read_error");
-    rd_before = int'(desc_rd_index[5]);
+    rd_before = int'(desc_rd_index[mem_stream(1)]);
     frames[0] = make_mem_frame(0, 0, 16'h0001);
     frames[1] = make_mem_frame(0, 0, 16'h0002);
-    entry = stream_cfg[5].desc_ring_base + AXI_ADDR_W'(rd_before * 32);
+    entry = stream_cfg[mem_stream(1)].desc_ring_base + AXI_ADDR_W'(rd_before * 32);
     error_beats[entry[AXI_ADDR_W-1:4]+1] = 1'b1;
-    put_descriptor(5, frames[0]);
-    put_descriptor(5, frames[1]);
+    put_descriptor(mem_stream(1), frames[0]);
+    put_descriptor(mem_stream(1), frames[1]);
     wait_idle();
-    if (!ring_error[5]) error("ring not stopped");
-    if (int'(desc_rd_index[5]) != rd_before) error("read index moved after a descriptor error");
+    if (!ring_error[mem_stream(1)]) error("ring not stopped");
+    if (int'(desc_rd_index[mem_stream(1)]) != rd_before) error("read index moved after a descriptor error");
     if (err_counts[5] != 1) error($sformatf("%0d descriptor error pulses", err_counts[5]));
     if (accepted_frames.size() != 0) error("frame requested from a failed descriptor");
     error_beats.delete();
-    stream_cfg[5].flush = 1'b1;
+    stream_cfg[mem_stream(1)].flush = 1'b1;
     @(posedge clk);
-    stream_cfg[5].flush = 1'b0;
+    stream_cfg[mem_stream(1)].flush = 1'b0;
     cycles(4);
-    if (ring_error[5]) error("flush did not restart the ring");
-    if (desc_rd_index[5] != stream_cfg[5].desc_wr_index) error("flush did not move the read index");
+    if (ring_error[mem_stream(1)]) error("flush did not restart the ring");
+    if (desc_rd_index[mem_stream(1)] != stream_cfg[mem_stream(1)].desc_wr_index) error("flush did not move the read index");
     frames[0] = make_mem_frame(0, 0, 16'h0003);
-    put_descriptor(5, frames[0]);
+    put_descriptor(mem_stream(1), frames[0]);
     wait_idle();
     check_mem_frame(frames[0]);
     end_test();
@@ -491,8 +556,8 @@
     begin_test("mem_cell_read_error");
     frames[0] = make_mem_frame(0, 0, 16'h0011);
     frames[1] = make_mem_frame(0, 0, 16'h0012);
-    put_descriptor(4, frames[0]);
-    put_descriptor(4, frames[1]);
+    put_descriptor(mem_stream(0), frames[0]);
+    put_descriptor(mem_stream(0), frames[1]);
     error_beats[frames[0].addr[AXI_ADDR_W-1:4]+100] = 1'b1;
     wait_idle();
     error_beats.delete();
@@ -508,9 +573,9 @@
     frames[0] = make_mem_frame(20, 0, 16'h0021);
     frames[1] = make_mem_frame(0, 0, 16'h0022);
     frames[2] = make_mem_frame(0, 3, 16'h0023);
-    put_descriptor(4, frames[0], 100);
-    put_descriptor(4, frames[1], 1349);
-    put_descriptor(4, frames[2], 100);
+    put_descriptor(mem_stream(0), frames[0], 100);
+    put_descriptor(mem_stream(0), frames[1], 1349);
+    put_descriptor(mem_stream(0), frames[2], 100);
     wait_idle();
     foreach (ar_log[index]) if (ar_log[index].id != 0) error("cells read for a frame in error");
     frames[0].data.delete();
@@ -529,8 +594,8 @@
     latency_max = 60;
     frames[0] = make_mem_frame(1, 0, 16'h0031);
     frames[1] = make_mem_frame(0, 1, 16'h0032);
-    put_descriptor(6, frames[0]);
-    put_descriptor(6, frames[1]);
+    put_descriptor(mem_stream(2), frames[0]);
+    put_descriptor(mem_stream(2), frames[1]);
     wait_idle();
     for (int index = 0; index < 2; index++) begin
       longint unsigned first;
@@ -571,14 +636,14 @@
     frames[1] = make_mem_frame(1, 4, 16'h0042);
     frames[2] = make_mem_frame(2, 5, 16'h0043);
     frames[3] = make_mem_frame(4, 7, 16'h0044);
-    put_descriptor(4, frames[0]);
-    put_descriptor(4, frames[1]);
-    put_descriptor(4, frames[2]);
-    put_descriptor(4, frames[3]);
+    put_descriptor(mem_stream(0), frames[0]);
+    put_descriptor(mem_stream(0), frames[1]);
+    put_descriptor(mem_stream(0), frames[2]);
+    put_descriptor(mem_stream(0), frames[3]);
     sat_frame_cells(0, 0, frame_cells(0, 0), sent[0]);
-    sat_frame_cells(1, 4, frame_cells(4, 4), sent[1]);
+    sat_frame_cells(sat_stream(1), 4, frame_cells(4, 4), sent[1]);
     sat_frame_cells(0, 6, frame_cells(6, 6), sent[2]);
-    sat_frame_cells(1, 0, frame_cells(0, 0), sent[3]);
+    sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent[3]);
     wait_idle();
     demap_ready_percent = 100;
     rvalid_percent = 100;
@@ -612,9 +677,9 @@
       accepted_frames = sat_requests;
       granted_subslots = sat_subslots;
       check_sat_frame(0, 0, sent[0]);
-      check_sat_frame(1, 4, sent[1]);
+      check_sat_frame(sat_stream(1), 4, sent[1]);
       check_sat_frame(0, 6, sent[2]);
-      check_sat_frame(1, 0, sent[3]);
+      check_sat_frame(sat_stream(1), 0, sent[3]);
       skip_bank_check = 1'b0;
       if (bank_uses.size() != 8) error($sformatf("%0d bank admissions, expected 8", bank_uses.size()));
       bank_uses.delete();
@@ -628,9 +693,9 @@
     // the frame must use the banks active at its admission
     code_active[0] = 1'b1;
     table_active[0] = 1'b1;
-    sat_frame_cells(2, 0, frame_cells(0, 0), sent);
+    sat_frame_cells(sat_stream(2), 0, frame_cells(0, 0), sent);
     wait_idle();
-    check_sat_frame(2, 0, sent);
+    check_sat_frame(sat_stream(2), 0, sent);
     code_active[0] = 1'b0;
     table_active[0] = 1'b0;
     end_test();
@@ -640,24 +705,24 @@
     mem_frame_t frames[3];
     int rd_before;
     begin_test("mem_pause_then_flush");
-    rd_before = int'(desc_rd_index[7]);
-    stream_cfg[7].pause = 1'b1;
+    rd_before = int'(desc_rd_index[mem_stream(3)]);
+    stream_cfg[mem_stream(3)].pause = 1'b1;
     frames[0] = make_mem_frame(0, 0, 16'h0061);
     frames[1] = make_mem_frame(0, 0, 16'h0062);
-    put_descriptor(7, frames[0]);
-    put_descriptor(7, frames[1]);
+    put_descriptor(mem_stream(3), frames[0]);
+    put_descriptor(mem_stream(3), frames[1]);
     cycles(2000);
     if (ar_log.size() != 0 || accepted_frames.size() != 0) error("a paused stream read its ring");
-    if (int'(desc_rd_index[7]) != rd_before) error("read index of a paused stream moved");
-    stream_cfg[7].flush = 1'b1;
+    if (int'(desc_rd_index[mem_stream(3)]) != rd_before) error("read index of a paused stream moved");
+    stream_cfg[mem_stream(3)].flush = 1'b1;
     @(posedge clk);
-    stream_cfg[7].flush = 1'b0;
-    stream_cfg[7].pause = 1'b0;
+    stream_cfg[mem_stream(3)].flush = 1'b0;
+    stream_cfg[mem_stream(3)].pause = 1'b0;
     cycles(2000);
-    if (desc_rd_index[7] != stream_cfg[7].desc_wr_index) error("flush did not discard the pending entries");
+    if (desc_rd_index[mem_stream(3)] != stream_cfg[mem_stream(3)].desc_wr_index) error("flush did not discard the pending entries");
     if (ar_log.size() != 0 || accepted_frames.size() != 0) error("flushed descriptors were read");
     frames[2] = make_mem_frame(0, 0, 16'h0063);
-    put_descriptor(7, frames[2]);
+    put_descriptor(mem_stream(3), frames[2]);
     wait_idle();
     check_mem_frame(frames[2]);
     end_test();
@@ -671,10 +736,10 @@
     begin_test("core_reset_mid_traffic");
     frames[0] = make_mem_frame(1, 0, 16'h0051);
     frames[1] = make_mem_frame(0, 0, 16'h0052);
-    put_descriptor(4, frames[0]);
-    put_descriptor(4, frames[1]);
+    put_descriptor(mem_stream(0), frames[0]);
+    put_descriptor(mem_stream(0), frames[1]);
     demap_ready_percent = 80;
-    sat_frame_cells(2, 0, 600, sent);
+    sat_frame_cells(sat_stream(2), 0, 600, sent);
     rst_n_raw = 1'b0;
     cycles(3);
     if (m_axi_arvalid || m_axi_rready || demap_valid || alloc_valid) error("ports active in core reset");
@@ -686,19 +751,19 @@
     rst_n_raw = 1'b1;
     demap_ready_percent = 100;
     after = make_mem_frame(0, 0, 16'h0053);
-    put_descriptor(4, after);
+    put_descriptor(mem_stream(0), after);
     while (!s_axis_tready) @(posedge sat_clk);
-    sat_frame_cells(2, 0, frame_cells(0, 0), sent_ok);
+    sat_frame_cells(sat_stream(2), 0, frame_cells(0, 0), sent_ok);
     wait_idle();
-    if (desc_rd_index[4] != 1) error($sformatf("read index %0d after reset and one frame", desc_rd_index[4]));
+    if (desc_rd_index[mem_stream(0)] != 1) error($sformatf("read index %0d after reset and one frame", desc_rd_index[mem_stream(0)]));
     // the two admissions may come in either order
     skip_bank_check = 1'b1;
     if (accepted_frames.size() != 0 && accepted_frames[0].frame.lane == LANE_SAT) begin
-      check_sat_frame(2, 0, sent_ok);
+      check_sat_frame(sat_stream(2), 0, sent_ok);
       check_mem_frame(after);
     end else begin
       check_mem_frame(after);
-      check_sat_frame(2, 0, sent_ok);
+      check_sat_frame(sat_stream(2), 0, sent_ok);
     end
     skip_bank_check = 1'b0;
     if (bank_uses.size() != 2) error($sformatf("%0d bank admissions, expected 2", bank_uses.size()));
@@ -731,12 +796,15 @@
     test_sat_gap();
     test_sat_gap_drop();
     test_sat_overflow();
+    test_sat_lost_starts();
+    test_sat_stream_field();
     test_sat_reset();
     test_sat_reset_in_table();
     test_sat_protocol();
     test_bank_switch();
     test_mem_basic();
-    test_mem_round_robin();
+    // two memory streams are needed for round robin
+    if (STREAMS > 2) test_mem_round_robin();
     test_mem_retry();
     test_mem_desc_error();
     test_mem_cell_error();
