@@ -39,8 +39,9 @@ sim-regs:
 	$(call sim_total,sim-regs,regs-large regs-small)
 
 sim-cellin:
-	$(call sim_run,cellin,tb_cellin,mgz_cellin,+incdir+$(CELLIN_DIR) +seed=$(SIM_SEED) $(CELLIN_RTL) $(CELLIN_TB))
-	$(call sim_total,sim-cellin,cellin)
+	$(call sim_run,cellin-large,tb_cellin,mgz_cellin,+incdir+$(CELLIN_DIR) $(CELLIN_PARAMS_large) +seed=$(SIM_SEED) $(CELLIN_RTL) $(CELLIN_TB))
+	$(call sim_run,cellin-small,tb_cellin,mgz_cellin,+incdir+$(CELLIN_DIR) $(CELLIN_PARAMS_small) +seed=$(SIM_SEED) $(CELLIN_RTL) $(CELLIN_TB))
+	$(call sim_total,sim-cellin,cellin-large cellin-small)
 
 sim-decoder: $(DECODER_OUT)/vectors/count.txt
 	$(call sim_run,decoder-large,tb_decoder,mgz_ldpc,-GLANES=360 +seed=$(SIM_SEED) +vectors=$(DECODER_OUT)/vectors $(DECODER_SRC))
