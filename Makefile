@@ -30,6 +30,12 @@ include tools/tools.mk
 # deliberate test bugs of the units whose own tests pass
 MUTANT_UNITS ?=
 
-.PHONY: mutants
+.PHONY: mutants mutants-equiv
 mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
+
+# surviving mutants proved equivalent to the design by a SymbiYosys miter
+MUTANTS_EQUIVALENT := M07 M19
+
+mutants-equiv:
+	BUILD=$(BUILD) dv/mutants/equiv.sh $(MUTANTS_EQUIVALENT)

@@ -23,18 +23,18 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). One is equivalent and
-waived; each other one is a gap in its bench that needs a new test.
+by the bench named in their row (``make mutants``). Three are equivalent to
+the design; each other one is a gap in its bench that needs a new test.
 
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
-- ``mutant M02``: the stream-field check ``>= STREAMS`` becomes ``> STREAMS``,
-  which differs only in the small build, and the cell input bench runs the
-  large build alone.
-- ``mutant M07``: the cell-gap counter is no longer cleared between frames;
-  no test has two gaps in consecutive frames that add up past the timeout.
-- ``mutant M19``: the reset value of the satellite lane's loss marker is
-  inverted, and no test sees a difference after a reset.
+- ``mutant M07``: equivalent, proved unbounded by ``make mutants-equiv``.
+  The gap counter is also cleared whenever a cell waits at the FIFO head, and
+  a frame enters assembly only with its frame-start cell at the head, so the
+  counter is zero at every frame's first cell either way.
+- ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
+  The lane writes its loss marker flag in the cycle it leaves the idle state,
+  before any state reads it, so its reset value is never observed.
 - ``mutant M12``: the BCH read-port arbiter stops alternating; the bench
   checks results, not the order of the two readers' turns.
 - ``mutant M21``: the reset value of the BCH syndrome skip flag is inverted,
@@ -80,9 +80,6 @@ These do not fail a test today.
 - The BCH decoder's check of a Berlekamp-Massey length above ``t`` cannot be
   told apart by a test, because such frames also fail the root count, and a
   locator whose degree is below its length cannot come from a received word.
-- A second satellite frame start lost while the cell FIFO is still full,
-  before the first loss marker fits, is not counted.
-- The cell input bench simulates the large build's parameters only.
 - Interrupt coalescing is tested at the top level with a count of 1 only, and
   pause, flush and bypass have no top-level test.
 

@@ -51,6 +51,12 @@ it. The table is committed before any mutant runs. A row leaves it only if its
 line is gone or it does not build, and later draws only add rows. A unit's
 rows join CI once the unit's own tests pass.
 
+A mutant that no test can catch is proved equivalent instead. ``make
+mutants-equiv`` puts the mutated copy of the satellite lane beside the
+original in one miter, resets both together, leaves every input free and
+proves with SymbiYosys (``abc pdr``, unbounded) that their outputs agree in
+every cycle, data fields counted only with their valid.
+
 Formal proofs
 -------------
 
