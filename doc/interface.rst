@@ -137,11 +137,15 @@ engine consumes entries from DESC_RD, in order, and advances DESC_RD once it
 has read a descriptor. Entries from DESC_RD to DESC_WR - 1 (modulo
 DESC_SIZE) are pending and the ring is empty when the two are equal.
 
-At each frame boundary the memory lane picks the next enabled memory stream,
-round-robin, among those with a pending descriptor, not paused and below
-their slot quota. While any satellite stream is enabled, it takes a slot only
-if a whole normal slot stays free afterwards. It then reads the descriptor
-and the cells and streams them to the demapper at up to one cell a cycle.
+The memory lane picks the next enabled memory stream, round-robin, among
+those with a pending descriptor, not paused and below their slot quota, and
+reads its descriptor and admits it while the frame before it still streams.
+While any satellite stream is enabled, it takes a slot only if a whole normal
+slot stays free afterwards. It then reads the cells and streams them to the
+demapper at up to one cell a cycle. The frame's header and its 64 table words
+reach the demapper in the 65 cycles after the last cell of the frame before
+it, and its first cell in the cycle after them, when the demapper, the
+memory and the satellite lane do not hold the lane back.
 DESC_RD advances when the frame is admitted, and the frame index is given
 then. A descriptor read for a stream that is paused or disabled before
 admission stays in the ring. A memory frame whose code-slot header is invalid,
@@ -166,13 +170,36 @@ A frame in assembly is dropped in the same way when a new frame start arrives
 before its last cell (EARLY_START), when the FIFO overflows (OVERFLOW), when
 the frame has had no cell waiting at the FIFO head for SAT_GAP_TIMEOUT core
 cycles, if not zero (GAP), or at a satellite reset (SAT_RESET). A frame held
-back by the demapper is never timed out. On an overflow the frame whose cells
-were lost is dropped, and a frame start that is itself lost counts as an
-OVERFLOW drop of its stream with its index spent; one of the 4,096 entries is
-kept for the marker that records the loss. A satellite reset counts only the
+back by the demapper is never timed out. A satellite reset counts only the
 frame in assembly at the FIFO head. Frames queued behind it are emptied
 without an index or a count, as cells lost on the port would be. A frame is
 never spliced with another.
+
+Overflow
+~~~~~~~~
+
+The FIFO takes a cell only while at least two of its 4,096 entries are free.
+When a cell finds fewer, the FIFO stops taking cells and records the loss
+with a marker entry, written into the last free entry at once or, if none is
+free, as soon as the demapper frees one:
+
+* a lost cell that is not a frame start drops the frame in assembly
+  (OVERFLOW, counted once, its index already spent at admission),
+* every lost frame start is counted as an OVERFLOW drop of the stream in its
+  ``tuser[10:8]`` and spends that stream's next index, also when several are
+  lost back to back before a marker fits.
+
+Cells that follow a loss are discarded up to the next frame start that finds
+room. Lost frame starts are kept as a count for each value of the stream
+field and written as one marker for each field, the lowest field first,
+after the marker of the frame in assembly. Each marker is then taken apart
+into one drop for each frame start it holds, in arrival order within a
+stream, so indices stay in arrival order within a stream and a frame that
+arrives after the losses gets the index after theirs. A marker holds up to
+65,536 frame starts of one field. More lost before it is written are counted
+modulo 65,536, so DROPS then misses multiples of 65,536 while the index, which
+is modulo 2^16 itself, stays right. A lost frame start whose stream field is
+STREAMS or more raises SAT_PROTOCOL instead, like any such frame start.
 
 SAT_PROTOCOL is raised for a cell without frame start outside any frame
 (cells discarded after a drop do not count) and for a frame start whose

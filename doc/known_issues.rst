@@ -100,6 +100,12 @@ Missed targets
   the decoder alone with an ideal pool (``make test-decoder-issue``,
   ``make test-decoder-hazard``), not yet at the top level with 40 frames of
   the ``top_throughput`` case.
+- Input rate: back-to-back memory frames reach the demapper without an idle
+  cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
+  header and 64 table words still travel in the cell stream, so 65 cycles
+  between frames carry no cell (1.2% of a normal 4096-QAM frame, 4.6% of a
+  short one). Sending them on a side port into a second table register set
+  needs the bit deinterleaver to hold a second set too.
 - Accuracy: the 0.3 dB bound is measured on the reference model
   (``make accuracy``), which the decoder matches bit for bit on every tested
   frame, and not on RTL simulations of 500 frames a point.
@@ -114,9 +120,6 @@ Features not built yet
 - The galois parity check of converged frames runs on the model's frames and
   in the decoder bench, not on the records that the top-level testbench dumps,
   which carry only the corrected data bits.
-- The memory lane admits the next frame only when its cell reader is idle,
-  which leaves about 72 cycles between memory frames for the header and
-  table words.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its parity tiles, accumulators and boundary

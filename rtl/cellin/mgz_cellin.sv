@@ -109,7 +109,7 @@ module mgz_cellin
   logic [AXI_ADDR_W-1:0] ring_ar_addr;
   logic ring_ar_grant;
   logic ring_r_valid;
-  logic cells_ring_idle;
+  logic cells_ring_ready;
   logic ring_cells_start;
   mgz_cellin_grant_t ring_cells_grant;
   logic [AXI_ADDR_W-1:0] ring_cells_addr;
@@ -132,7 +132,7 @@ module mgz_cellin
   logic mem_tbl_busy;
   logic cell_read_error;
   logic [STREAMS-1:0] cells_stream_busy;
-  logic cells_reads_idle;
+  logic cells_idle;
 
   // lane outputs and the shared table port
   logic sat_tbl_rd_req;
@@ -265,7 +265,7 @@ module mgz_cellin
       .mem_admit_req_data       (mem_admit_req_data),
       .admit_mem_done           (admit_mem_done),
       .admit_lane_grant         (admit_lane_grant),
-      .cells_ring_idle          (cells_ring_idle),
+      .cells_ring_ready         (cells_ring_ready),
       .ring_cells_start         (ring_cells_start),
       .ring_cells_grant         (ring_cells_grant),
       .ring_cells_addr          (ring_cells_addr),
@@ -281,7 +281,7 @@ module mgz_cellin
   ) u_mem_cells (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .cells_ring_idle           (cells_ring_idle),
+      .cells_ring_ready          (cells_ring_ready),
       .ring_cells_start          (ring_cells_start),
       .ring_cells_grant          (ring_cells_grant),
       .ring_cells_addr           (ring_cells_addr),
@@ -303,7 +303,7 @@ module mgz_cellin
       .out_lane_tbl_busy         (mem_tbl_busy),
       .cells_regs_cell_read_error(cell_read_error),
       .cells_regs_stream_busy    (cells_stream_busy),
-      .cells_reads_idle          (cells_reads_idle)
+      .cells_idle                (cells_idle)
   );
 
   // table port, the admission read first, then the satellite lane
@@ -433,6 +433,6 @@ module mgz_cellin
 
   assign cellin_regs_stream_busy = sat_stream_busy | ring_stream_busy | cells_stream_busy;
   assign cellin_regs_idle = sat_fifo_empty && sat_lane_idle && admit_idle && ring_idle
-      && cells_ring_idle && cells_reads_idle && sat_out_empty && mem_out_empty && !arvalid_q;
+      && cells_idle && sat_out_empty && mem_out_empty && !arvalid_q;
 
 endmodule

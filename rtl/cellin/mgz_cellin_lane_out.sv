@@ -13,7 +13,8 @@ module mgz_cellin_lane_out
     input  logic      [BEAT_PAYLOAD_W-1:0] lane_out_payload,
     output logic                           out_lane_push_ready,
 
-    // table fetch for one frame
+    // table fetch for one frame, started at its header or earlier; its words
+    // follow the frame's header
     input  logic              lane_out_tbl_start,
     input  logic [TSET_W-1:0] lane_out_tbl_set,
     input  logic              lane_out_tbl_bank,
@@ -35,6 +36,8 @@ module mgz_cellin_lane_out
 
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned PREFETCH = 8;
+  localparam int unsigned PREFETCH_W = $clog2(PREFETCH);
 
   // output fifo
   mgz_cell_beat_t fifo_q[FIFO_DEPTH];
@@ -47,50 +50,79 @@ module mgz_cellin_lane_out
 
   // table fetch
   logic tbl_active_q;
+  logic tbl_hdr_sent_q;
   logic [TSET_W-1:0] tbl_set_q;
   logic tbl_bank_q;
   logic [TWORD_W:0] tbl_issue_word_q;
-  logic [TWORD_W:0] tbl_land_word_q;
+  logic [TWORD_W:0] tbl_move_word_q;
   logic [TBL_RD_LATENCY-1:0] tbl_pipe_q;
-  logic [FIFO_W:0] tbl_in_flight;
+  logic [PREFETCH_W:0] tbl_in_flight;
   logic tbl_issue;
   logic tbl_land;
+  logic tbl_move;
+  logic hdr_push;
   mgz_tbl_word_t tbl_word;
+
+  // words read ahead of the header, so that they follow it without a gap
+  logic [31:0] prefetch_q[PREFETCH];
+  logic [PREFETCH_W-1:0] prefetch_head_q;
+  logic [PREFETCH_W-1:0] prefetch_tail_q;
+  logic [PREFETCH_W:0] prefetch_count_q;
 
   always_comb begin
     tbl_in_flight = '0;
     for (int stage = 0; stage < TBL_RD_LATENCY; stage++) begin
-      tbl_in_flight = tbl_in_flight + (FIFO_W + 1)'(tbl_pipe_q[stage]);
+      tbl_in_flight = tbl_in_flight + (PREFETCH_W + 1)'(tbl_pipe_q[stage]);
     end
   end
 
   assign out_regs_tbl_rd_req = tbl_active_q && !tbl_issue_word_q[TWORD_W]
-      && ((FIFO_W + 1)'(FIFO_DEPTH) - fifo_count_q > tbl_in_flight);
+      && (prefetch_count_q + tbl_in_flight < (PREFETCH_W + 1)'(PREFETCH));
   assign out_regs_tbl_rd_addr = {tbl_bank_q, tbl_set_q, tbl_issue_word_q[TWORD_W-1:0]};
   assign tbl_issue = out_regs_tbl_rd_req && regs_out_tbl_rd_grant;
   assign tbl_land = tbl_pipe_q[TBL_RD_LATENCY-1];
+  assign tbl_move = tbl_active_q && tbl_hdr_sent_q && (prefetch_count_q != '0)
+      && (fifo_count_q != (FIFO_W + 1)'(FIFO_DEPTH));
+  assign hdr_push = lane_out_push && out_lane_push_ready && (lane_out_kind == BEAT_HDR);
   assign out_lane_tbl_busy = tbl_active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tbl_active_q     <= 1'b0;
+      tbl_hdr_sent_q   <= 1'b0;
       tbl_issue_word_q <= '0;
-      tbl_land_word_q  <= '0;
+      tbl_move_word_q  <= '0;
       tbl_pipe_q       <= '0;
+      prefetch_head_q  <= '0;
+      prefetch_tail_q  <= '0;
+      prefetch_count_q <= '0;
     end else begin
       tbl_pipe_q <= {tbl_pipe_q[TBL_RD_LATENCY-2:0], tbl_issue};
+      if (tbl_land) begin
+        prefetch_tail_q <= prefetch_tail_q + PREFETCH_W'(1);
+      end
+      if (tbl_move) begin
+        prefetch_head_q <= prefetch_head_q + PREFETCH_W'(1);
+      end
+      prefetch_count_q <= prefetch_count_q + (PREFETCH_W + 1)'(tbl_land)
+          - (PREFETCH_W + 1)'(tbl_move);
       if (lane_out_tbl_start) begin
         tbl_active_q     <= 1'b1;
+        tbl_hdr_sent_q   <= hdr_push;
         tbl_issue_word_q <= '0;
-        tbl_land_word_q  <= '0;
+        tbl_move_word_q  <= '0;
       end else begin
+        if (hdr_push) begin
+          tbl_hdr_sent_q <= 1'b1;
+        end
         if (tbl_issue) begin
           tbl_issue_word_q <= tbl_issue_word_q + (TWORD_W + 1)'(1);
         end
-        if (tbl_land) begin
-          tbl_land_word_q <= tbl_land_word_q + (TWORD_W + 1)'(1);
-          if (tbl_land_word_q == (TWORD_W + 1)'(TABLE_WORDS - 1)) begin
-            tbl_active_q <= 1'b0;
+        if (tbl_move) begin
+          tbl_move_word_q <= tbl_move_word_q + (TWORD_W + 1)'(1);
+          if (tbl_move_word_q == (TWORD_W + 1)'(TABLE_WORDS - 1)) begin
+            tbl_active_q   <= 1'b0;
+            tbl_hdr_sent_q <= 1'b0;
           end
         end
       end
@@ -102,21 +134,26 @@ module mgz_cellin_lane_out
       tbl_set_q  <= lane_out_tbl_set;
       tbl_bank_q <= lane_out_tbl_bank;
     end
+    if (tbl_land) begin
+      prefetch_q[prefetch_tail_q] <= regs_out_tbl_rd_data;
+    end
   end
 
   assign tbl_word = '{
           reserved: '0,
-          addr: tbl_land_word_q[TWORD_W-1:0],
-          data: regs_out_tbl_rd_data
+          addr: tbl_move_word_q[TWORD_W-1:0],
+          data: prefetch_q[prefetch_head_q]
       };
 
-  // push selection, the table owns the fifo while it is fetched
-  assign out_lane_push_ready = !tbl_active_q && (fifo_count_q != (FIFO_W + 1)'(FIFO_DEPTH));
-  assign fifo_push = tbl_land || (lane_out_push && out_lane_push_ready);
+  // push selection; the lane may push up to and including the header of a
+  // frame whose table is being read, then the table owns the fifo
+  assign out_lane_push_ready = !(tbl_active_q && tbl_hdr_sent_q)
+      && (fifo_count_q != (FIFO_W + 1)'(FIFO_DEPTH));
+  assign fifo_push = tbl_move || (lane_out_push && out_lane_push_ready);
 
   always_comb begin
     fifo_push_beat.lane = LANE;
-    if (tbl_land) begin
+    if (tbl_move) begin
       fifo_push_beat.kind    = BEAT_TBL;
       fifo_push_beat.last    = 1'b0;
       fifo_push_beat.payload = tbl_word;

@@ -9,8 +9,8 @@ module mgz_cellin_mem_cells
     input logic clk,
     input logic rst_n,
 
-    // frame from the ring reader
-    output logic                               cells_ring_idle,
+    // frames from the ring reader, one held while the current one streams
+    output logic                               cells_ring_ready,
     input  logic                               ring_cells_start,
     input  mgz_cellin_grant_t                  ring_cells_grant,
     input  logic              [AXI_ADDR_W-1:0] ring_cells_addr,
@@ -37,7 +37,7 @@ module mgz_cellin_mem_cells
 
     output logic               cells_regs_cell_read_error,
     output logic [STREAMS-1:0] cells_regs_stream_busy,
-    output logic               cells_reads_idle
+    output logic               cells_idle
 );
 
   localparam int unsigned BUFFER_W = $clog2(BUFFER_BEATS);
@@ -68,6 +68,10 @@ module mgz_cellin_mem_cells
   logic [CELL_COUNT_W-1:0] count_q;
   logic [CELL_SEL_W-1:0] cell_select_q;
   logic read_error_q;
+  logic next_valid_q;
+  logic next_tbl_q;
+  mgz_cellin_grant_t next_grant_q;
+  logic [AXI_ADDR_W-1:0] next_addr_q;
 
   logic [BURST_W:0] burst_room;
   logic [BURST_W:0] burst_beats;
@@ -86,6 +90,10 @@ module mgz_cellin_mem_cells
   logic buffer_empty;
   logic cell_push;
   logic cell_last;
+  logic frame_done;
+  logic frame_start;
+  logic tbl_prefetch;
+  logic streaming;
   mgz_frame_hdr_t frame_hdr;
   mgz_frame_err_e abort_err;
 
@@ -104,16 +112,44 @@ module mgz_cellin_mem_cells
   assign beat_arrives = r_cells_valid;
   assign buffer_push = beat_arrives && !read_error_q && (r_cells_resp == 2'b00);
 
+  // the next frame, admitted while the current one streams; its table words
+  // are read ahead as soon as the current frame's own have left
+  assign tbl_prefetch = next_valid_q && !next_tbl_q && !out_lane_tbl_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_tbl_q   <= 1'b0;
+    end else if (ring_cells_start) begin
+      next_valid_q <= 1'b1;
+      next_tbl_q   <= 1'b0;
+    end else if (frame_start) begin
+      next_valid_q <= 1'b0;
+      next_tbl_q   <= 1'b0;
+    end else if (tbl_prefetch) begin
+      next_tbl_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_cells_start) begin
+      next_grant_q <= ring_cells_grant;
+      next_addr_q  <= ring_cells_addr;
+    end
+  end
+
+  assign cells_ring_ready = !next_valid_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_addr_q  <= '0;
       issue_left_q  <= '0;
       outstanding_q <= '0;
     end else begin
-      if (ring_cells_start) begin
-        issue_addr_q <= ring_cells_addr;
-        issue_left_q <= (ring_cells_grant.err == ERR_NONE)
-            ? BEATS_W'(((CELL_COUNT_W + 1)'(ring_cells_grant.cells) + (CELL_COUNT_W + 1)'(3)) >> 2)
+      if (frame_start) begin
+        issue_addr_q <= next_addr_q;
+        issue_left_q <= (next_grant_q.err == ERR_NONE)
+            ? BEATS_W'(((CELL_COUNT_W + 1)'(next_grant_q.cells) + (CELL_COUNT_W + 1)'(3)) >> 2)
             : '0;
       end else if (issue) begin
         issue_addr_q <= issue_addr_q + AXI_ADDR_W'({burst_beats, {BEAT_BYTES_W{1'b0}}});
@@ -143,13 +179,21 @@ module mgz_cellin_mem_cells
       .empty     (buffer_empty)
   );
 
-  // frame sequence
+  // frame sequence; the first cell may leave in the cycle the table is done
   assign cell_last = (count_q == grant_q.cells - CELL_COUNT_W'(1));
-  assign cell_push = (state_q == CELLS_STREAM) && !read_error_q && buffer_head_valid;
+  assign streaming = (state_q == CELLS_STREAM) || ((state_q == CELLS_TBL) && !out_lane_tbl_busy
+      && (grant_q.err == ERR_NONE));
+  assign cell_push = streaming && !read_error_q && buffer_head_valid;
   assign buffer_pop = cell_push && out_lane_push_ready
       && (cell_last || (cell_select_q == CELL_SEL_W'(CELLS_PER_BEAT - 1)));
   assign buffer_flush = (state_q == CELLS_DRAIN) && (outstanding_q == '0);
   assign abort_err = (grant_q.err != ERR_NONE) ? grant_q.err : ERR_CELL_READ;
+
+  // the next frame's header follows the last beat of the current one at once
+  assign frame_done = (cell_push && out_lane_push_ready && cell_last)
+      || ((state_q == CELLS_ABORT) && out_lane_push_ready);
+  assign frame_start = next_valid_q && (next_tbl_q || tbl_prefetch)
+      && ((state_q == CELLS_IDLE) || frame_done);
 
   always_comb begin
     frame_hdr = '{
@@ -170,7 +214,7 @@ module mgz_cellin_mem_cells
         lane_out_kind = BEAT_HDR;
         lane_out_payload = frame_hdr;
       end
-      CELLS_STREAM: begin
+      CELLS_TBL, CELLS_STREAM: begin
         lane_out_push = cell_push;
         lane_out_last = cell_last;
       end
@@ -183,9 +227,9 @@ module mgz_cellin_mem_cells
     endcase
   end
 
-  assign lane_out_tbl_start = (state_q == CELLS_HDR) && out_lane_push_ready;
-  assign lane_out_tbl_set   = grant_q.table_set;
-  assign lane_out_tbl_bank  = grant_q.table_bank;
+  assign lane_out_tbl_start = tbl_prefetch;
+  assign lane_out_tbl_set   = next_grant_q.table_set;
+  assign lane_out_tbl_bank  = next_grant_q.table_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,15 +243,7 @@ module mgz_cellin_mem_cells
         read_error_q <= 1'b1;
       end
       case (state_q)
-        CELLS_IDLE: begin
-          read_error_q <= 1'b0;
-          if (ring_cells_start) begin
-            grant_q       <= ring_cells_grant;
-            count_q       <= '0;
-            cell_select_q <= '0;
-            state_q       <= CELLS_HDR;
-          end
-        end
+        CELLS_IDLE: read_error_q <= 1'b0;
         CELLS_HDR: begin
           if (out_lane_push_ready) begin
             state_q <= CELLS_TBL;
@@ -219,6 +255,10 @@ module mgz_cellin_mem_cells
               state_q <= CELLS_ABORT;
             end else if (read_error_q) begin
               state_q <= CELLS_DRAIN;
+            end else if (cell_push && out_lane_push_ready) begin
+              count_q       <= count_q + CELL_COUNT_W'(1);
+              cell_select_q <= cell_select_q + CELL_SEL_W'(1);
+              state_q       <= cell_last ? CELLS_IDLE : CELLS_STREAM;
             end else begin
               state_q <= CELLS_STREAM;
             end
@@ -247,17 +287,27 @@ module mgz_cellin_mem_cells
         end
         default: state_q <= CELLS_IDLE;
       endcase
+      if (frame_start) begin
+        grant_q       <= next_grant_q;
+        count_q       <= '0;
+        cell_select_q <= '0;
+        read_error_q  <= 1'b0;
+        state_q       <= CELLS_HDR;
+      end
     end
   end
 
   assign cells_regs_cell_read_error = beat_arrives && (r_cells_resp != 2'b00) && !read_error_q;
-  assign cells_ring_idle = (state_q == CELLS_IDLE);
-  assign cells_reads_idle = (outstanding_q == '0) && buffer_empty;
+  assign cells_idle = (state_q == CELLS_IDLE) && !next_valid_q && (outstanding_q == '0)
+      && buffer_empty;
 
   always_comb begin
     cells_regs_stream_busy = '0;
     if ((state_q != CELLS_IDLE) && (32'(grant_q.stream) < STREAMS)) begin
       cells_regs_stream_busy[grant_q.stream[SELECT_W-1:0]] = 1'b1;
+    end
+    if (next_valid_q && (32'(next_grant_q.stream) < STREAMS)) begin
+      cells_regs_stream_busy[next_grant_q.stream[SELECT_W-1:0]] = 1'b1;
     end
   end
 

@@ -33,7 +33,7 @@ module mgz_cellin_mem_ring
     input  mgz_cellin_grant_t   admit_lane_grant,
 
     // hand-over to the cell reader
-    input  logic                               cells_ring_idle,
+    input  logic                               cells_ring_ready,
     output logic                               ring_cells_start,
     output mgz_cellin_grant_t                  ring_cells_grant,
     output logic              [AXI_ADDR_W-1:0] ring_cells_addr,
@@ -183,7 +183,7 @@ module mgz_cellin_mem_ring
         RING_ADMIT: begin
           if (!still_eligible) begin
             state_q <= RING_SELECT;
-          end else if (cells_ring_idle) begin
+          end else if (cells_ring_ready) begin
             state_q <= RING_REQUEST;
           end
         end

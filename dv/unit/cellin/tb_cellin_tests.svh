@@ -623,6 +623,61 @@
     end_test();
   endtask
 
+  task automatic test_mem_back_to_back();
+    localparam int unsigned FRAMES = 5;
+    localparam int unsigned TABLE_BEATS = 1 + TABLE_WORDS;
+    mem_frame_t frames[FRAMES];
+    int slots[FRAMES] = '{0, 2, 4, 6, 0};
+    int sets[FRAMES] = '{0, 1, 2, 5, 6};
+    int between;
+    int frame;
+    bit in_frame;
+    begin_test("mem_back_to_back_frames");
+    // fixed latency, so that each frame's cell reads land while its header
+    // and table words stream; from the first cell on, the demapper port must
+    // take a beat in every cycle, and only the next frame's header and table
+    // words may stand between two frames
+    latency_min = 30;
+    latency_max = 30;
+    stream_cfg[mem_stream(1)].pause = 1'b1;
+    for (int index = 0; index < FRAMES; index++) begin
+      frames[index] = make_mem_frame(slots[index], sets[index], 16'h0070 + index);
+      put_descriptor(mem_stream(1), frames[index]);
+    end
+    stream_cfg[mem_stream(1)].pause = 1'b0;
+    wait_idle();
+    frame = 0;
+    between = 0;
+    in_frame = 1'b0;
+    foreach (beats[0][index]) begin
+      if (frame > 0 && beat_cycles[0][index] != beat_cycles[0][index-1] + 1) begin
+        error($sformatf("%0d idle cycles before beat %0d, after frame %0d started",
+                        beat_cycles[0][index] - beat_cycles[0][index-1] - 1, index, frame));
+      end
+      if (beats[0][index].kind == BEAT_CELL) begin
+        if (!in_frame) begin
+          if (frame > 0 && between != int'(TABLE_BEATS)) begin
+            error($sformatf("%0d beats between frames %0d and %0d, expected %0d", between, frame,
+                            frame + 1, TABLE_BEATS));
+          end
+          frame++;
+          in_frame = 1'b1;
+        end
+        if (beats[0][index].last) begin
+          in_frame = 1'b0;
+          between = 0;
+        end
+      end else if (!in_frame) begin
+        between++;
+      end
+    end
+    if (frame != FRAMES) error($sformatf("%0d frames seen, expected %0d", frame, FRAMES));
+    foreach (frames[index]) check_mem_frame(frames[index]);
+    latency_min = 4;
+    latency_max = 40;
+    end_test();
+  endtask
+
   task automatic test_both_lanes();
     mem_frame_t frames[4];
     logic [31:0] sent[4][$];
@@ -810,6 +865,7 @@
     test_mem_cell_error();
     test_mem_frame_errors();
     test_mem_rate();
+    test_mem_back_to_back();
     test_both_lanes();
     test_mem_pause_flush();
     test_core_reset();
