@@ -190,7 +190,11 @@ free, as soon as the demapper frees one:
   lost back to back before a marker fits.
 
 Cells that follow a loss are discarded up to the next frame start that finds
-room. Lost frame starts are kept as a count for each value of the stream
+room. Cells that find the eight-entry clock crossing in front of the FIFO
+full, which happens only while the core clock is stopped or slower than the
+port clock, are lost and counted by the same rules. The port side then keeps
+the loss and hands it to the FIFO as markers once the core side drains the
+crossing. Lost frame starts are kept as a count for each value of the stream
 field and written as one marker for each field, the lowest field first,
 after the marker of the frame in assembly. Each marker is then taken apart
 into one drop for each frame start it holds, in arrival order within a

@@ -19,6 +19,7 @@ bitdi/mgz_bitdi_tile.sv
 cellin/mgz_cellin.sv
 cellin/mgz_cellin_admit.sv
 cellin/mgz_cellin_buffer.sv
+cellin/mgz_cellin_loss.sv
 cellin/mgz_cellin_lane_out.sv
 cellin/mgz_cellin_mem_cells.sv
 cellin/mgz_cellin_mem_ring.sv

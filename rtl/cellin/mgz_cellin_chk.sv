@@ -6,8 +6,8 @@ module mgz_cellin_chk
     input logic sat_clk,
     input logic sat_rst_n,
 
-    input logic s_axis_tvalid,
     input logic s_axis_tready,
+    input logic crossing_write,
     input logic crossing_full,
 
     input logic [  AXI_ID_W-1:0] m_axi_arid,
@@ -80,9 +80,9 @@ module mgz_cellin_chk
   assert property (@(posedge sat_clk) !sat_rst_n |-> !s_axis_tready);
 
   // fifos
-  crossing_never_overflows :
+  crossing_written_with_room :
   assert property (@(posedge sat_clk) disable iff (!sat_rst_n)
-    s_axis_tvalid && s_axis_tready |-> !crossing_full);
+    crossing_write |-> !crossing_full);
 
   sat_fifo_push_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) sat_fifo_push |-> sat_fifo_room);
@@ -201,8 +201,8 @@ bind mgz_cellin mgz_cellin_chk u_mgz_cellin_chk (
     .rst_n                      (rst_n),
     .sat_clk                    (sat_clk),
     .sat_rst_n                  (sat_rst_n),
-    .s_axis_tvalid              (s_axis_tvalid),
     .s_axis_tready              (s_axis_tready),
+    .crossing_write             (u_sat_fifo.crossing_write),
     .crossing_full              (u_sat_fifo.crossing_full),
     .m_axi_arid                 (m_axi_arid),
     .m_axi_araddr               (m_axi_araddr),

@@ -21,23 +21,29 @@ module mgz_cellin_sat_fifo
     output logic                  fifo_lane_empty
 );
 
-  localparam int unsigned CROSSING_W = SAT_TUSER_W + 32;
+  localparam int unsigned CROSSING_W = $bits(mgz_cellin_sat_entry_t);
   localparam int unsigned ENTRY_W = $bits(mgz_cellin_sat_entry_t);
   localparam int unsigned FIFO_ADDR_W = $clog2(SAT_FIFO_DEPTH);
 
-  localparam int unsigned FIELDS = 2 ** STREAM_W;
-  localparam int unsigned FIELD_SELECT_W = STREAM_W;
-
-  // full is watched by the bound checker only, the core side drains the
-  // crossing faster than the port can fill it
-  // verilator lint_off UNUSEDSIGNAL
+  // port side
+  logic port_take;
+  logic port_start;
+  logic port_discard_q;
+  logic port_marker_due;
+  logic [SAT_TUSER_W-1:0] port_marker_tuser;
+  logic [31:0] port_marker_tdata;
+  logic port_lose_cells;
+  logic port_lose_start;
+  logic crossing_write;
+  mgz_cellin_sat_entry_t crossing_entry;
   logic crossing_full;
-  // verilator lint_on UNUSEDSIGNAL
+
+  // core side
   logic crossing_valid;
-  logic [CROSSING_W-1:0] crossing_data;
+  mgz_cellin_sat_entry_t crossing_head;
   logic crossing_pop;
-  logic [SAT_TUSER_W-1:0] crossing_tuser;
   logic crossing_start;
+  logic crossing_marker;
   // the read-side reset is also sampled as data, through its own synchronizer
   // verilator lint_off SYNCASYNCNET
   logic read_rst_n;
@@ -53,22 +59,66 @@ module mgz_cellin_sat_fifo
   logic fifo_empty;
   logic data_room;
 
-  // losses not yet recorded by a marker: the frame in assembly, and a count
-  // of lost frame starts for every stream field
-  logic lost_cells_q;
-  logic [FIELDS-1:0] lost_owed_q;
-  logic [INDEX_W-1:0] lost_count_q[FIELDS];
   logic discard_q;
-
   logic marker_due;
-  logic [FIELD_SELECT_W-1:0] owed_field;
-  logic [STREAM_W-1:0] crossing_field;
-  logic lose_start;
+  logic [SAT_TUSER_W-1:0] marker_tuser;
+  logic [31:0] marker_tdata;
+  logic marker_taken;
   logic lose_cells;
-  logic owed_written;
+  logic lose_start;
+  logic [INDEX_W-1:0] lose_count;
 
-  // satellite side, the port never waits outside reset
+  // the port never waits outside reset; a cell that finds the crossing full
+  // (with a stopped or slow core clock) is recorded as a loss there and sent
+  // on as a marker, as the core side does when the fifo is full
   assign s_axis_tready = sat_rst_n;
+  assign port_take = s_axis_tvalid && s_axis_tready;
+  assign port_start = s_axis_tuser[0];
+
+  always_comb begin
+    crossing_write = 1'b0;
+    crossing_entry = '{marker: 1'b0, tuser: s_axis_tuser, tdata: s_axis_tdata};
+    port_lose_cells = 1'b0;
+    port_lose_start = 1'b0;
+    if (port_marker_due && !crossing_full) begin
+      crossing_write = 1'b1;
+      crossing_entry = '{marker: 1'b1, tuser: port_marker_tuser, tdata: port_marker_tdata};
+      port_lose_start = port_take && port_start;
+    end else if (port_take) begin
+      if (port_marker_due) begin
+        port_lose_start = port_start;
+      end else if (!(port_discard_q && !port_start)) begin
+        if (!crossing_full) begin
+          crossing_write = 1'b1;
+        end else begin
+          port_lose_start = port_start;
+          port_lose_cells = !port_start;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge sat_clk or negedge sat_rst_n) begin
+    if (!sat_rst_n) begin
+      port_discard_q <= 1'b0;
+    end else if (port_take && !port_marker_due && !(port_discard_q && !port_start)) begin
+      port_discard_q <= crossing_full;
+    end
+  end
+
+  mgz_cellin_loss u_port_loss (
+      .clk         (sat_clk),
+      .rst_n       (sat_rst_n),
+      .clear       (1'b0),
+      .lose_cells  (port_lose_cells),
+      .lose_start  (port_lose_start),
+      .lose_field  (s_axis_tuser[SAT_TUSER_W-1:8]),
+      .lose_count  (INDEX_W'(1)),
+      .marker_due  (port_marker_due),
+      .marker_tuser(port_marker_tuser),
+      .marker_tdata(port_marker_tdata),
+      .marker_taken(crossing_write && port_marker_due)
+  );
 
   mgz_afifo #(
       .WIDTH(CROSSING_W),
@@ -76,13 +126,13 @@ module mgz_cellin_sat_fifo
   ) u_crossing (
       .wr_clk  (sat_clk),
       .wr_rst_n(sat_rst_n),
-      .wr_valid(s_axis_tvalid && s_axis_tready),
-      .wr_data ({s_axis_tuser, s_axis_tdata}),
+      .wr_valid(crossing_write),
+      .wr_data (crossing_entry),
       .wr_full (crossing_full),
       .rd_clk  (clk),
       .rd_rst_n(read_rst_n),
       .rd_valid(crossing_valid),
-      .rd_data (crossing_data),
+      .rd_data (crossing_head),
       .rd_ready(crossing_pop)
   );
 
@@ -106,59 +156,37 @@ module mgz_cellin_sat_fifo
   assign sat_reset = !read_rst_n_sync;
   assign fifo_lane_sat_reset = sat_reset;
 
-  // tail, one entry is kept back so that a marker always fits
-  assign crossing_tuser = crossing_data[CROSSING_W-1:32];
-  assign crossing_start = crossing_tuser[0];
-  assign crossing_field = crossing_tuser[SAT_TUSER_W-1:8];
+  // tail, one entry is kept back so that a marker always fits; a marker from
+  // the port side joins the losses here, and a lost-cells marker counts only
+  // if its frame is still being stored
+  assign crossing_start = crossing_head.tuser[0];
+  assign crossing_marker = crossing_head.marker;
   assign data_room = (fifo_stored < (FIFO_ADDR_W + 1)'(SAT_FIFO_DEPTH - 1));
-  assign marker_due = lost_cells_q || (lost_owed_q != '0);
 
-  // owed markers leave lowest stream field first
-  always_comb begin
-    owed_field = '0;
-    for (int field = FIELDS - 1; field >= 0; field--) begin
-      if (lost_owed_q[field]) begin
-        owed_field = FIELD_SELECT_W'(field);
-      end
-    end
-  end
-
-  // a marker of lost cells carries no count; one of lost frame starts carries
-  // their number in tdata, where 0 stands for 2**INDEX_W
   always_comb begin
     crossing_pop = 1'b0;
     fifo_push = 1'b0;
-    fifo_push_entry = '{marker: 1'b0, tuser: crossing_tuser, tdata: crossing_data[31:0]};
+    fifo_push_entry = crossing_head;
     lose_start = 1'b0;
     lose_cells = 1'b0;
-    owed_written = 1'b0;
+    lose_count = INDEX_W'(1);
+    marker_taken = 1'b0;
     if (!sat_reset) begin
       if (marker_due && fifo_room) begin
         fifo_push = 1'b1;
-        if (lost_cells_q) begin
-          fifo_push_entry = '{marker: 1'b1, tuser: '0, tdata: '0};
-        end else begin
-          owed_written = 1'b1;
-          fifo_push_entry = '{
-              marker: 1'b1,
-              tuser: {owed_field, 7'd0, 1'b1},
-              tdata: 32'(lost_count_q[owed_field])
-          };
-        end
+        marker_taken = 1'b1;
+        fifo_push_entry = '{marker: 1'b1, tuser: marker_tuser, tdata: marker_tdata};
       end else if (crossing_valid) begin
         crossing_pop = 1'b1;
-        if (marker_due) begin
+        if (crossing_marker) begin
+          lose_start = crossing_start;
+          lose_cells = !crossing_start && !discard_q;
+          lose_count = crossing_head.tdata[INDEX_W-1:0];
+        end else if (marker_due) begin
           lose_start = crossing_start;
         end else if (!(discard_q && !crossing_start)) begin
           if (data_room) begin
             fifo_push = 1'b1;
-          end else if (fifo_room) begin
-            fifo_push = 1'b1;
-            fifo_push_entry = '{
-                marker: 1'b1,
-                tuser: crossing_start ? {crossing_field, 7'd0, 1'b1} : '0,
-                tdata: crossing_start ? 32'd1 : 32'd0
-            };
           end else begin
             lose_start = crossing_start;
             lose_cells = !crossing_start;
@@ -170,43 +198,29 @@ module mgz_cellin_sat_fifo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_cells_q <= 1'b0;
-      discard_q    <= 1'b0;
+      discard_q <= 1'b0;
     end else if (sat_reset) begin
-      lost_cells_q <= 1'b0;
-      discard_q    <= 1'b0;
-    end else begin
-      if (fifo_push && fifo_push_entry.marker && !fifo_push_entry.tuser[0]) begin
-        lost_cells_q <= 1'b0;
-      end else if (lose_cells) begin
-        lost_cells_q <= 1'b1;
-      end
-      if (crossing_pop && !marker_due && !(discard_q && !crossing_start)) begin
-        discard_q <= !data_room;
-      end
+      discard_q <= 1'b0;
+    end else if (crossing_pop && crossing_marker) begin
+      discard_q <= 1'b1;
+    end else if (crossing_pop && !marker_due && !(discard_q && !crossing_start)) begin
+      discard_q <= !data_room;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_owed_q <= '0;
-      for (int field = 0; field < FIELDS; field++) begin
-        lost_count_q[field] <= '0;
-      end
-    end else if (sat_reset) begin
-      lost_owed_q <= '0;
-    end else begin
-      for (int field = 0; field < FIELDS; field++) begin
-        if (lose_start && (crossing_field == FIELD_SELECT_W'(field))) begin
-          lost_owed_q[field] <= 1'b1;
-          lost_count_q[field] <= lost_owed_q[field] ? lost_count_q[field] + INDEX_W'(1)
-              : INDEX_W'(1);
-        end else if (owed_written && (owed_field == FIELD_SELECT_W'(field))) begin
-          lost_owed_q[field] <= 1'b0;
-        end
-      end
-    end
-  end
+  mgz_cellin_loss u_loss (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (sat_reset),
+      .lose_cells  (lose_cells),
+      .lose_start  (lose_start),
+      .lose_field  (crossing_head.tuser[SAT_TUSER_W-1:8]),
+      .lose_count  (lose_count),
+      .marker_due  (marker_due),
+      .marker_tuser(marker_tuser),
+      .marker_tdata(marker_tdata),
+      .marker_taken(marker_taken)
+  );
 
   mgz_cellin_buffer #(
       .DEPTH(SAT_FIFO_DEPTH),

@@ -10,6 +10,7 @@ CELLIN_RTL := \
   rtl/common/mgz_rst_sync.sv \
   rtl/common/mgz_afifo.sv \
   rtl/cellin/mgz_cellin_buffer.sv \
+  rtl/cellin/mgz_cellin_loss.sv \
   rtl/cellin/mgz_cellin_lane_out.sv \
   rtl/cellin/mgz_cellin_admit.sv \
   rtl/cellin/mgz_cellin_sat_fifo.sv \

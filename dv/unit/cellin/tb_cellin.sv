@@ -18,7 +18,10 @@ module tb_cellin #(
   logic rst_n;
   logic sat_rst_n;
 
-  always #(CORE_PERIOD / 2) clk = !clk;
+  // the core clock can be held low to let the port overrun the crossing
+  bit core_clock_run = 1'b1;
+
+  always #(CORE_PERIOD / 2) clk = core_clock_run && !clk;
   always #(SAT_PERIOD / 2) sat_clk = !sat_clk;
 
   // the synchronizer outputs start high so that the first reset is an edge

@@ -382,6 +382,36 @@
     end_test();
   endtask
 
+  task automatic test_sat_core_clock_stopped();
+    localparam int unsigned CROSSING_CELLS = 8;
+    logic [31:0] sent[$];
+    logic [31:0] lost[$];
+    logic [31:0] sent_ok[$];
+    begin_test("sat_loss_with_core_clock_stopped");
+    // the crossing fills while the core clock is held low; the cells and the
+    // two frame starts lost at the port reach the core side as markers once
+    // the clock runs again
+    @(negedge clk);
+    core_clock_run = 1'b0;
+    sat_frame_cells(sat_stream(1), 0, 100, sent);
+    sat_frame_cells(sat_stream(1), 0, 8, lost);
+    sat_frame_cells(0, 0, 8, lost);
+    repeat (4) @(posedge sat_clk);
+    core_clock_run = 1'b1;
+    wait_idle();
+    sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent_ok);
+    wait_idle();
+    check_sat_frame(sat_stream(1), 0, sent, 1, CROSSING_CELLS);
+    expect_event(EVT_DROP, sat_stream(1), DROP_OVERFLOW);
+    expect_event(EVT_DROP, sat_stream(1), DROP_OVERFLOW);
+    expect_event(EVT_DROP, 0, DROP_OVERFLOW);
+    next_index[sat_stream(1)]++;
+    next_index[0]++;
+    check_sat_frame(sat_stream(1), 0, sent_ok);
+    if (err_counts[1] != 3) error($sformatf("%0d satellite drop error pulses, expected 3", err_counts[1]));
+    end_test();
+  endtask
+
   task automatic test_sat_stream_field();
     logic [31:0] sent[$];
     logic [31:0] sent_ok[$];
@@ -852,6 +882,7 @@
     test_sat_gap_drop();
     test_sat_overflow();
     test_sat_lost_starts();
+    test_sat_core_clock_stopped();
     test_sat_stream_field();
     test_sat_reset();
     test_sat_reset_in_table();
