@@ -117,6 +117,7 @@ module mgz_seq
   logic layer_open_q;
   logic lil_issued_q;
   logic final_issued_q;
+  logic iter_closed_q;
   logic [GROUP_SPAN-1:0] touched_q;
   logic [GROUPS_NORMAL-1:0][PEND_W-1:0] pend_q;
   logic [GROUP_SPAN-1:0] busy;
@@ -238,10 +239,12 @@ module mgz_seq
   assign opens_iter  = opens_layer && (entry_now.layer == '0);
   assign started_after = front_q.started + ITER_W'(opens_iter && !cont_q);
 
+  // the stop is decided in the cycle after an iteration's last issue, so
+  // that the next frame never waits on the group of the first circulant
   always_comb begin
     select_stop  = 1'b0;
     select_cause = STOP_CAP;
-    if (!cont_q && pick_valid && opens_iter && (front_q.started != '0)) begin
+    if (iter_closed_q && (front_q.started != '0)) begin
       if (front_q.bypass) begin
         select_stop  = 1'b1;
         select_cause = STOP_NONE;
@@ -521,6 +524,7 @@ module mgz_seq
       layer_open_q   <= 1'b0;
       lil_issued_q   <= 1'b0;
       final_issued_q <= 1'b0;
+      iter_closed_q  <= 1'b0;
       touched_q      <= '0;
     end else if (flush || squash_q) begin
       cont_q         <= 1'b0;
@@ -528,6 +532,7 @@ module mgz_seq
       layer_open_q   <= 1'b0;
       lil_issued_q   <= 1'b0;
       final_issued_q <= 1'b0;
+      iter_closed_q  <= 1'b0;
       if (restart || accept) begin
         touched_q <= '0;
       end
@@ -545,10 +550,12 @@ module mgz_seq
         run_left_q <= left_now - 1'b1;
       end
       if (quarter_now == 2'd0) begin
-        layer_open_q <= 1'b1;
+        layer_open_q  <= 1'b1;
+        iter_closed_q <= 1'b0;
         touched_q[entry_now.desc.group] <= 1'b1;
       end
       if (remove) begin
+        iter_closed_q <= iter_end_now;
         if (issue_n.layer_last) begin
           layer_open_q   <= 1'b0;
           lil_issued_q   <= 1'b0;

@@ -20,6 +20,10 @@ module mgz_seq_chk
   input logic                                            notice_write,
   input mgz_writeback_t                                  ldpc_seq_wb,
   input logic                                            squash_q,
+  input logic                                            front_valid_q,
+  input logic                                            back_valid_q,
+  input logic                                            iter_event,
+  input logic                                            hd_event,
   input logic                                            pool_seq_valid,
   input mgz_slot_frame_t                                 pool_seq_frame,
   input logic                                            seq_pool_ready,
@@ -51,6 +55,13 @@ module mgz_seq_chk
     go && (quarter_now == 2'd0) && issue_n.repeat_group |-> $past(
       go
   ));
+
+  // every end-of-iteration notice belongs to a frame in the decoder
+  a_iter_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) iter_event |-> front_valid_q || back_valid_q);
+
+  a_hd_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_event |-> front_valid_q || back_valid_q);
 
   a_squash_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) seq_ldpc_squash |=> !seq_ldpc_squash);
@@ -87,6 +98,10 @@ bind mgz_seq mgz_seq_chk #(
   .notice_write          (notice_write),
   .ldpc_seq_wb           (ldpc_seq_wb),
   .squash_q              (squash_q),
+  .front_valid_q         (front_valid_q),
+  .back_valid_q          (back_valid_q),
+  .iter_event            (iter_event),
+  .hd_event              (hd_event),
   .pool_seq_valid        (pool_seq_valid),
   .pool_seq_frame        (pool_seq_frame),
   .seq_pool_ready        (seq_pool_ready),

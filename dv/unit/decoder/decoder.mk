@@ -13,8 +13,9 @@ DECODER_SRC := $(DECODER_RTL) $(DECODER_CHK) $(DECODER_DIR)/tb_decoder.sv
 DECODER_GEN := $(DECODER_DIR)/gen_vectors.py $(DECODER_DIR)/ref_decoder.py \
   $(wildcard dv/model/mgzmodel/*.py)
 DECODER_SEED ?= 1
+DECODER_JOBS ?= 2
 DECODER_VLT := verilator --binary --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -j $$(nproc) --top-module tb_decoder
+  -Wno-fatal -j $(DECODER_JOBS) --top-module tb_decoder
 
 # throughput runs: every frame back to back, no mid-run reset, and the
 # requirement's limits on the hazard share (at most) and issue share (at least)

@@ -4,7 +4,7 @@ module tb_decoder
     parameter int unsigned LANES = 360
 );
 
-  localparam int unsigned MAX_FRAMES = 64;
+  localparam int unsigned MAX_FRAMES = 96;
   localparam int unsigned FRAME_WORDS = 24;
   localparam int unsigned SUBSLOTS = 1 << SUBSLOT_W;
   localparam int unsigned WATCHDOG = 200000;
@@ -16,6 +16,7 @@ module tb_decoder
   localparam int unsigned WORD_COVER = 20;
   localparam int unsigned WORD_CODE = 21;
   localparam int unsigned FLAG_NO_GAP = 1;
+  localparam int unsigned FLAG_RESET = 2;
   localparam int unsigned COVER_RUN_HELD = 1;
   localparam int unsigned COVER_SQUASH = 2;
   localparam int unsigned COVER_BEHIND = 4;
@@ -23,6 +24,12 @@ module tb_decoder
   localparam int unsigned COVER_REORDER_SMALL = 16;
   localparam int unsigned COVER_REORDER = (LANES == CIRC_SIZE) ? COVER_REORDER_LARGE :
       COVER_REORDER_SMALL;
+  localparam int unsigned COVER_SWITCH = 32;
+  // cycles from a stopped frame's last issue to the first issue of the frame
+  // behind it: stop, hand-over, accept, descriptor read and window
+  localparam int unsigned SWITCH_GAP_MAX = DESC_RD_LATENCY + 6;
+  // issues of a frame flagged for a reset before the reset is applied
+  localparam int unsigned RESET_AFTER_ISSUES = 8;
 
   logic clk;
   logic rst_n;
@@ -411,6 +418,12 @@ module tb_decoder
       $display("frame %0d: no first-layer circulant waited on the frame before", frame);
       ok = 1'b0;
     end
+    if ((expect_cover & COVER_SWITCH) != 0 &&
+        (frame == 0 || first_issue[frame] - last_issue[frame-1] - 1 > SWITCH_GAP_MAX)) begin
+      $display("frame %0d: %0d idle cycles after the frame before, at most %0d allowed", frame,
+               first_issue[frame] - last_issue[frame-1] - 1, SWITCH_GAP_MAX);
+      ok = 1'b0;
+    end
     judge(frame, ok, $sformatf(
           "iterations %0d stop %0d err %0d, %0d issues, %0d hazard stalls, %0d reorders, %0d held runs, %0d squashes, %0d waits behind",
           decoded.status.iterations,
@@ -494,6 +507,18 @@ module tb_decoder
         reported <= reported + 1;
         since_report <= 0;
       end
+    end
+  end
+
+  // one more core reset in mid-traffic, while a flagged frame issues
+  bit reset_request;
+  bit reset_fired;
+
+  always @(posedge clk) begin
+    if (rst_n && !reset_fired && probe_front < frames && u_seq.front_valid_q &&
+        (field(probe_front, WORD_FLAGS) & FLAG_RESET) != 0 &&
+        issues[probe_front] >= RESET_AFTER_ISSUES) begin
+      reset_request <= 1'b1;
     end
   end
 
@@ -625,6 +650,8 @@ module tb_decoder
     since_report = 0;
     late_writes = 0;
     total_issues = 0;
+    reset_request = 1'b0;
+    reset_fired = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -640,6 +667,13 @@ module tb_decoder
     end
     while (reported < frames && since_report < WATCHDOG) begin
       @(posedge clk);
+      if (reset_request && !reset_fired) begin
+        reset_fired = 1'b1;
+        $display("core reset at cycle %0d, frame %0d issuing", cycles, probe_front);
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b1;
+      end
     end
     repeat (20) @(posedge clk);
     if (reported < frames) begin
