@@ -33,6 +33,8 @@ common/mgz_sync.sv
 demap/mgz_demap.sv
 ldpc/mgz_ldpc.sv
 ldpc/mgz_ldpc_cnu.sv
+ldpc/mgz_ldpc_commit.sv
+ldpc/mgz_ldpc_min_gen.sv
 ldpc/mgz_ldpc_rotate.sv
 out/mgz_out.sv
 out/mgz_out_pack.sv
@@ -47,4 +49,6 @@ regs/mgz_regs_mem.sv
 regs/mgz_regs_stream.sv
 seq/mgz_seq.sv
 seq/mgz_seq_fetch.sv
+seq/mgz_seq_hazard.sv
+seq/mgz_seq_report.sv
 mgz_top.sv

@@ -35,7 +35,6 @@ module mgz_ldpc
   localparam int unsigned LQ_DEPTH = 16;
   localparam int unsigned LQ_W = $clog2(LQ_DEPTH);
   localparam int unsigned LQ_ADDR_W = $clog2(LQ_DEPTH * WORDS);
-  localparam int unsigned HD_DELAY = 3;
   localparam int unsigned QLANE_W = APP_W + 1;
   localparam int unsigned MSG_ROW_W = LANES * MSG_W;
   localparam int unsigned SUM_W = SHIFT_W + 1;
@@ -278,28 +277,36 @@ module mgz_ldpc
   logic [LANES-1:0] hard_f6;
   logic [LANES-1:0] present_f6;
   logic [LANES-1:0][QLANE_W-1:0] qlane_f6;
+  logic [LANES-1:0] old_present;
+  logic [LANES-1:0] old_zero;
+  logic [LANES-1:0][LLR_W-1:0] old_msg;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_old_zero
+    assign old_present[lane] = ~(fwd_ctrl_q[5].staircase && (fwd_ctrl_q[5].quarter == '0) &&
+                                 (lane == 0));
+    assign old_zero[lane] = fwd_ctrl_q[5].first_iter | fwd_ctrl_q[5].copy | ~old_present[lane];
+  end
+
+  mgz_ldpc_min_gen #(
+    .LANES(LANES)
+  ) u_min_gen_old (
+    .row_msg      (msg_rd_data),
+    .edge_position(fwd_ctrl_q[5].position),
+    .edge_sign    (sign_rd_data),
+    .edge_zero    (old_zero),
+    .edge_msg     (old_msg)
+  );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_vnode
-    logic present;
-    logic [CMAG_W-1:0] old_mag;
     logic signed [LLR_W-1:0] r_old;
     logic signed [APP_W:0] difference;
     logic signed [APP_W-1:0] q;
     logic [APP_W-1:0] q_abs;
     logic [QLANE_W-1:0] qlane;
 
-    assign present = ~(fwd_ctrl_q[5].staircase && (fwd_ctrl_q[5].quarter == '0) && (lane == 0));
+    assign r_old = $signed(old_msg[lane]);
 
     always_comb begin
-      old_mag = (fwd_ctrl_q[5].position == msg_rd_data[lane][2*CMAG_W+:IDX_W]) ?
-          msg_rd_data[lane][CMAG_W+:CMAG_W] : msg_rd_data[lane][0+:CMAG_W];
-      if (fwd_ctrl_q[5].first_iter || fwd_ctrl_q[5].copy || !present) begin
-        r_old = '0;
-      end else if (msg_rd_data[lane][MSG_W-1] ^ sign_rd_data[lane]) begin
-        r_old = -$signed(LLR_W'(old_mag));
-      end else begin
-        r_old = $signed(LLR_W'(old_mag));
-      end
       difference = (APP_W + 1)'($signed(shuffled_f5[lane])) - (APP_W + 1)'(r_old);
       if (difference > (APP_W + 1)'(APP_HIGH)) begin
         q = APP_HIGH;
@@ -323,7 +330,7 @@ module mgz_ldpc
         mag_f6[lane]     <= (q_abs > APP_W'(LLR_MAX)) ? CMAG_W'(LLR_MAX) : q_abs[CMAG_W-1:0];
         sign_f6[lane]    <= q[APP_W-1];
         hard_f6[lane]    <= shuffled_f5[lane][APP_W-1];
-        present_f6[lane] <= present;
+        present_f6[lane] <= old_present[lane];
         qlane_f6[lane]   <= qlane;
       end
     end
@@ -495,29 +502,36 @@ module mgz_ldpc
     end
   end
 
+  logic [LANES-1:0] new_sign;
+  logic [LANES-1:0] new_zero;
+  logic [LANES-1:0][LLR_W-1:0] new_msg;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_new_zero
+    assign new_sign[lane] = wb1_lanes[lane][APP_W-1];
+    assign new_zero[lane] = wb1_ctrl.copy |
+        (wb1_ctrl.staircase && (wb1_ctrl.quarter == '0) && (lane == 0));
+  end
+
+  mgz_ldpc_min_gen #(
+    .LANES(LANES)
+  ) u_min_gen_new (
+    .row_msg      (wb1_msg),
+    .edge_position(wb1_ctrl.position),
+    .edge_sign    (new_sign),
+    .edge_zero    (new_zero),
+    .edge_msg     (new_msg)
+  );
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_update
-    logic present;
-    logic sign;
-    logic [CMAG_W-1:0] new_mag;
     logic signed [LLR_W-1:0] r_new;
     logic signed [LLR_W-1:0] r_old;
-    logic signed [APP_W:0] total;
+    logic signed [  APP_W:0] total;
     logic signed [APP_W-1:0] value;
 
-    assign present = ~(wb1_ctrl.staircase && (wb1_ctrl.quarter == '0) && (lane == 0));
+    assign r_new = $signed(new_msg[lane]);
+    assign r_old = $signed(wb1_lanes[lane][LLR_W-1:0]);
 
     always_comb begin
-      sign = wb1_lanes[lane][APP_W-1] ^ wb1_msg[lane][MSG_W-1];
-      new_mag = (wb1_ctrl.position == wb1_msg[lane][2*CMAG_W+:IDX_W]) ?
-          wb1_msg[lane][CMAG_W+:CMAG_W] : wb1_msg[lane][0+:CMAG_W];
-      if (!present || wb1_ctrl.copy) begin
-        r_new = '0;
-      end else if (sign) begin
-        r_new = -$signed(LLR_W'(new_mag));
-      end else begin
-        r_new = $signed(LLR_W'(new_mag));
-      end
-      r_old = $signed(wb1_lanes[lane][LLR_W-1:0]);
       // a repeated occurrence carries only its change in message; it is added
       // to the previous write after the reshuffle
       if (wb1_ctrl.repeat_group) begin
@@ -574,185 +588,54 @@ module mgz_ldpc
     .out_data (wb5_data)
   );
 
-  // repeat accumulation and hard-decision compare, write-back stage 5
+  // repeat accumulation, app write, convergence and hard decisions,
+  // write-back stages 5 and 6
   // the whole control word rides the reshuffle, and only part of it is read
   // at its end
   /* verilator lint_off UNUSEDSIGNAL */
   ctrl_t wb5_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WORDS-1:0][LANES-1:0][APP_W-1:0] previous_q;
-  logic [LANES-1:0][APP_W-1:0] final_value;
-  logic [LANES-1:0] hard_change;
-  logic wr_valid_q;
-  logic [SUBSLOT_W-1:0] wr_subslot_q;
-  logic [GROUP_W-1:0] wr_group_q;
-  logic [WORD_W-1:0] wr_word_q;
-  logic wr_iter_end_q;
-  logic wr_held_q;
-  logic wr_changed_q;
-  logic [LANES-1:0][APP_W-1:0] wr_data_q;
+  logic commit_valid;
+  logic [GROUP_W-1:0] commit_group;
+  logic [WORD_W-1:0] commit_word;
+  logic [LANES-1:0][APP_W-1:0] commit_data;
 
   assign wb5_ctrl = wb_ctrl_q[5];
+  assign squash   = seq_ldpc_squash;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_final
-    logic signed [APP_W:0] total;
-    always_comb begin
-      total = (APP_W + 1)'($signed(previous_q[(WORDS>1)?wb5_ctrl.word : '0][lane])) +
-          (APP_W + 1)'($signed(wb5_data[lane][APP_W-1:0]));
-      if (!wb5_ctrl.repeat_group) begin
-        final_value[lane] = wb5_data[lane][APP_W-1:0];
-      end else if (total > (APP_W + 1)'(APP_HIGH)) begin
-        final_value[lane] = APP_HIGH;
-      end else if (total < (APP_W + 1)'(APP_LOW)) begin
-        final_value[lane] = APP_LOW;
-      end else begin
-        final_value[lane] = APP_W'(total);
-      end
-    end
-    assign hard_change[lane] = final_value[lane][APP_W-1] ^ wb5_data[lane][QLANE_W-1];
-  end
+  mgz_ldpc_commit #(
+    .LANES(LANES),
+    .WORDS(WORDS)
+  ) u_commit (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .squash              (squash),
+    .stage_valid         (wb_valid_q[5]),
+    .stage_subslot       (wb5_ctrl.subslot),
+    .stage_group         (wb5_ctrl.group),
+    .stage_word          (wb5_ctrl.word),
+    .stage_quarter       (wb5_ctrl.quarter),
+    .stage_layer_last    (wb5_ctrl.layer_last),
+    .stage_iter_last     (wb5_ctrl.iter_last),
+    .stage_run_last      (wb5_ctrl.run_last),
+    .stage_repeat        (wb5_ctrl.repeat_group),
+    .stage_held          (wb_held_q[5]),
+    .stage_data          (wb5_data),
+    .commit_valid        (commit_valid),
+    .commit_group        (commit_group),
+    .commit_word         (commit_word),
+    .commit_data         (commit_data),
+    .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
+    .ldpc_seq_wb         (ldpc_seq_wb),
+    .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
+    .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
+    .ldpc_pool_hd_group  (ldpc_pool_hd_group),
+    .ldpc_pool_hd_mask   (ldpc_pool_hd_mask),
+    .ldpc_pool_hd_data   (ldpc_pool_hd_data)
+  );
 
-  for (genvar word = 0; word < WORDS; word++) begin : g_previous
-    always_ff @(posedge clk) begin
-      if (wb_valid_q[5] && (wb5_ctrl.word == WORD_W'(word))) begin
-        previous_q[word] <= final_value;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= wb_valid_q[5] & ~squash;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_valid_q[5]) begin
-      wr_subslot_q  <= wb5_ctrl.subslot;
-      wr_group_q    <= wb5_ctrl.group;
-      wr_word_q     <= wb5_ctrl.word;
-      wr_iter_end_q <= wb5_ctrl.iter_last;
-      wr_held_q     <= wb_held_q[5];
-      wr_changed_q  <= wb5_ctrl.run_last & (|hard_change);
-      wr_data_q     <= final_value;
-    end
-  end
-
-  // app write and convergence, write-back stage 6
-  logic wr_commit;
-  logic wr_iter_end;
-  logic converged_acc_q;
-  logic iter_done_q;
-  logic converged_q;
-  logic wr_step;
-
-  assign wr_commit   = wr_valid_q & ~squash;
-  assign wr_iter_end = wr_iter_end_q;
-  assign wr_step     = wr_held_q & ~wr_changed_q;
-  assign app_wr_en   = wr_commit;
-  assign app_wr_addr = app_address(wr_group_q, wr_word_q);
-  assign app_wr_data = wr_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      converged_acc_q <= 1'b1;
-      iter_done_q     <= 1'b0;
-      converged_q     <= 1'b0;
-    end else if (squash) begin
-      converged_acc_q <= 1'b1;
-      iter_done_q     <= 1'b0;
-      converged_q     <= 1'b0;
-    end else begin
-      iter_done_q <= wr_commit & wr_iter_end;
-      if (wr_commit) begin
-        converged_q     <= converged_acc_q & wr_step;
-        converged_acc_q <= wr_iter_end | (converged_acc_q & wr_step);
-      end
-    end
-  end
-
-  // hard decisions wait in a short line so that a squash can still cancel
-  // those of a speculative iteration; an iteration's end commits its own
-  typedef struct packed {
-    logic [SUBSLOT_W-1:0] subslot;
-    logic [GROUP_W-1:0] group;
-    logic [HD_WORDS-1:0] mask;
-    logic [CIRC_SIZE-1:0] data;
-    logic iter_end;
-  } hd_entry_t;
-
-  hd_entry_t hd_in;
-  hd_entry_t [HD_DELAY-1:0] hd_line_q;
-  logic [HD_DELAY-1:0] hd_valid_q;
-  logic [HD_DELAY-1:0] hd_commit_q;
-  logic hd_out_valid;
-  logic hd_done_q;
-
-  always_comb begin
-    hd_in.subslot  = wr_subslot_q;
-    hd_in.group    = wr_group_q;
-    hd_in.iter_end = wr_iter_end;
-    hd_in.data     = '0;
-    if (WORDS > 1) begin
-      hd_in.mask = HD_WORDS'(1) << wr_word_q;
-      for (int lane = 0; lane < LANES; lane++) begin
-        hd_in.data[lane*WORDS+int'(wr_word_q)] = wr_data_q[lane][APP_W-1];
-      end
-    end else begin
-      hd_in.mask = '1;
-      for (int lane = 0; lane < LANES; lane++) begin
-        hd_in.data[lane] = wr_data_q[lane][APP_W-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hd_valid_q  <= '0;
-      hd_commit_q <= '0;
-      hd_done_q   <= 1'b0;
-    end else begin
-      hd_valid_q[0]  <= wr_commit;
-      hd_commit_q[0] <= wr_commit & wr_iter_end;
-      for (int stage = 1; stage < HD_DELAY; stage++) begin
-        hd_valid_q[stage]  <= hd_valid_q[stage-1] & (hd_commit_q[stage-1] | ~squash);
-        hd_commit_q[stage] <= hd_commit_q[stage-1] | (wr_commit & wr_iter_end);
-      end
-      hd_done_q <= hd_out_valid & hd_line_q[HD_DELAY-1].iter_end;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wr_commit) begin
-      hd_line_q[0] <= hd_in;
-    end
-    for (int stage = 1; stage < HD_DELAY; stage++) begin
-      if (hd_valid_q[stage-1]) begin
-        hd_line_q[stage] <= hd_line_q[stage-1];
-      end
-    end
-  end
-
-  assign hd_out_valid         = hd_valid_q[HD_DELAY-1] & (hd_commit_q[HD_DELAY-1] | ~squash);
-  assign ldpc_pool_hd_valid   = hd_out_valid;
-  assign ldpc_pool_hd_subslot = hd_line_q[HD_DELAY-1].subslot;
-  assign ldpc_pool_hd_group   = hd_line_q[HD_DELAY-1].group;
-  assign ldpc_pool_hd_mask    = hd_line_q[HD_DELAY-1].mask;
-  assign ldpc_pool_hd_data    = hd_line_q[HD_DELAY-1].data;
-
-  // notices to the sequencer
-  assign squash               = seq_ldpc_squash;
-
-  always_comb begin
-    ldpc_seq_wb.write     = wb_valid_q[5] & ~squash;
-    ldpc_seq_wb.group     = wb5_ctrl.group;
-    ldpc_seq_wb.layer_end = wb5_ctrl.layer_last & (wb5_ctrl.quarter == WORD_W'(WORDS - 1));
-    ldpc_seq_wb.iter_done = iter_done_q;
-    ldpc_seq_wb.converged = converged_q;
-    ldpc_seq_wb.hd_done   = hd_done_q;
-    ldpc_seq_wb_valid     = ldpc_seq_wb.write | iter_done_q | hd_done_q;
-  end
+  assign app_wr_en   = commit_valid;
+  assign app_wr_addr = app_address(commit_group, commit_word);
+  assign app_wr_data = commit_data;
 
 endmodule

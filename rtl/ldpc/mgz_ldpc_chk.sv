@@ -171,7 +171,7 @@ bind mgz_ldpc mgz_ldpc_chk #(
   .seq_ldpc_issue      (seq_ldpc_issue),
   .seq_ldpc_squash     (seq_ldpc_squash),
   .app_wr_en           (app_wr_en),
-  .app_wr_group        (wr_group_q),
+  .app_wr_group        (commit_group),
   .qf_count            (qf_count_q),
   .lq_count            (lq_count_q),
   .qf_wr_en            (qf_wr_en),

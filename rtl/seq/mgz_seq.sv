@@ -1,7 +1,8 @@
 module mgz_seq
   import mgz_pkg::*;
 #(
-  parameter int unsigned LANES = 360
+  parameter int unsigned LANES  = 360,
+  parameter int unsigned GROUPS = GROUPS_NORMAL
 ) (
   input  logic                              clk,
   input  logic                              rst_n,
@@ -35,12 +36,8 @@ module mgz_seq
   localparam int unsigned SLOT_W = $clog2(BUF_DEPTH);
   localparam int unsigned WINDOW = 4;
   localparam int unsigned RUN_W = $clog2(BUF_DEPTH + 1);
-  // limits of the decoder core's q fifo and layer queue, with room for one
-  // whole run of repeated occurrences
   localparam int unsigned INFLIGHT_W = $clog2(64 * WORDS + 1);
-  localparam int unsigned INFLIGHT_LIMIT = 58 * WORDS;
   localparam int unsigned LAYERS_W = 5;
-  localparam int unsigned LAYER_LIMIT = 16;
   localparam int unsigned PEND_W = DEGREE_W;
   localparam int unsigned GROUP_SPAN = 1 << GROUP_W;
 
@@ -118,11 +115,14 @@ module mgz_seq
   logic lil_issued_q;
   logic final_issued_q;
   logic iter_closed_q;
-  logic [GROUP_SPAN-1:0] touched_q;
-  logic [GROUPS_NORMAL-1:0][PEND_W-1:0] pend_q;
+  logic [GROUPS-1:0] touched_q;
+  // the counters are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GROUPS-1:0][PEND_W-1:0] pend_q;
   logic [GROUP_SPAN-1:0] busy;
   logic [INFLIGHT_W-1:0] inflight_q;
   logic [LAYERS_W-1:0] layers_inflight_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   mgz_issue_t held_q;
 
   // notices from the core
@@ -139,6 +139,8 @@ module mgz_seq
   // window scan
   logic [BUF_DEPTH-1:0] in_layer;
   logic [BUF_W-1:0] layer_entries;
+  logic [WINDOW-1:0] candidate;
+  logic [WINDOW-1:0] slot_busy;
   logic [WINDOW-1:0] eligible;
   logic [WINDOW-1:0][RUN_W-1:0] run_len;
   logic [WINDOW-1:0] run_whole;
@@ -151,16 +153,6 @@ module mgz_seq
     for (int slot = 0; slot < BUF_DEPTH; slot++) begin
       in_layer[slot] = (BUF_W'(slot) < buf_count_q) && (buf_q[slot].lseq == buf_q[0].lseq);
       layer_entries  = layer_entries + BUF_W'(in_layer[slot]);
-    end
-  end
-
-  // groups past the frame's last one are refused by the table checks, and
-  // read as idle here
-  for (genvar gi = 0; gi < GROUP_SPAN; gi++) begin : g_busy
-    if (gi < GROUPS_NORMAL) begin : g_group
-      assign busy[gi] = (pend_q[gi] != '0);
-    end else begin : g_none
-      assign busy[gi] = 1'b0;
     end
   end
 
@@ -188,8 +180,9 @@ module mgz_seq
       if (tail_lil) begin
         run_whole[slot] = 1'b1;
       end
-      eligible[slot] = in_layer[slot] && !buf_q[slot].desc.repeat_group && run_whole[slot] &&
-          !busy[buf_q[slot].desc.group];
+      candidate[slot] = in_layer[slot] && !buf_q[slot].desc.repeat_group && run_whole[slot];
+      slot_busy[slot] = busy[buf_q[slot].desc.group];
+      eligible[slot]  = candidate[slot] && !slot_busy[slot];
     end
   end
 
@@ -258,8 +251,30 @@ module mgz_seq
     end
   end
 
-  assign stall = (inflight_q >= INFLIGHT_W'(INFLIGHT_LIMIT)) ||
-      (opens_layer && (layers_inflight_q >= LAYERS_W'(LAYER_LIMIT)));
+  logic issue_layer_first;
+
+  assign issue_layer_first = issue_n.layer_first && (quarter_now == 2'd0);
+
+  mgz_seq_hazard #(
+    .LANES (LANES),
+    .GROUPS(GROUPS)
+  ) u_hazard (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .squash           (squash_q),
+    .issue            (go),
+    .issue_group      (issue_n.group),
+    .issue_layer_first(issue_layer_first),
+    .opens_layer      (opens_layer),
+    .notice_write     (notice_write),
+    .notice_group     (ldpc_seq_wb.group),
+    .notice_layer_end (ldpc_seq_wb.layer_end),
+    .busy             (busy),
+    .full             (stall),
+    .pend_q           (pend_q),
+    .inflight_q       (inflight_q),
+    .layers_inflight_q(layers_inflight_q)
+  );
 
   assign go = front_valid_q && running_q && !hold &&
       (cont_q || (pick_valid && !select_stop && !stall));
@@ -461,7 +476,9 @@ module mgz_seq
   assign fetch_short  = accept ? pool_seq_frame.frame.is_short : is_short_q;
   assign fetch_allow  = (buf_count_q + BUF_W'(fetch_inflight)) < BUF_W'(BUF_DEPTH);
 
-  mgz_seq_fetch u_fetch (
+  mgz_seq_fetch #(
+    .GROUPS(GROUPS)
+  ) u_fetch (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .start                 (fetch_start),
@@ -501,15 +518,14 @@ module mgz_seq
     end
   end
 
+  // entries written in a flush cycle are dropped by the count
   always_ff @(posedge clk) begin
-    if (!flush) begin
-      for (int slot = 0; slot < BUF_DEPTH; slot++) begin
-        if (remove && (SLOT_W'(slot) >= slot_now) && (slot + 1 < BUF_DEPTH)) begin
-          buf_q[slot] <= buf_q[(slot+1)%BUF_DEPTH];
-        end
-        if (arrive_valid && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
-          buf_q[slot] <= arrive_entry;
-        end
+    for (int slot = 0; slot < BUF_DEPTH; slot++) begin
+      if (remove && (SLOT_W'(slot) >= slot_now) && (slot + 1 < BUF_DEPTH)) begin
+        buf_q[slot] <= buf_q[(slot+1)%BUF_DEPTH];
+      end
+      if (arrive_valid && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
+        buf_q[slot] <= arrive_entry;
       end
     end
   end
@@ -550,7 +566,7 @@ module mgz_seq
         run_left_q <= left_now - 1'b1;
       end
       if (quarter_now == 2'd0) begin
-        layer_open_q  <= 1'b1;
+        layer_open_q <= 1'b1;
         iter_closed_q <= 1'b0;
         touched_q[entry_now.desc.group] <= 1'b1;
       end
@@ -575,72 +591,15 @@ module mgz_seq
     end
   end
 
-  // hazard counters and core occupancy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pend_q            <= '0;
-      inflight_q        <= '0;
-      layers_inflight_q <= '0;
-    end else if (squash_q) begin
-      pend_q            <= '0;
-      inflight_q        <= '0;
-      layers_inflight_q <= '0;
-    end else begin
-      for (int gi = 0; gi < GROUPS_NORMAL; gi++) begin
-        pend_q[gi] <= pend_q[gi] +
-            PEND_W'(go && (issue_n.group == GROUP_W'(gi))) -
-            PEND_W'(notice_write && (ldpc_seq_wb.group == GROUP_W'(gi)));
-      end
-      inflight_q <= inflight_q + INFLIGHT_W'(go) - INFLIGHT_W'(notice_write);
-      layers_inflight_q <= layers_inflight_q +
-          LAYERS_W'(go && issue_n.layer_first && (quarter_now == 2'd0)) -
-          LAYERS_W'(notice_write && ldpc_seq_wb.layer_end);
-    end
-  end
-
   // outputs
   logic issue_valid_q;
   mgz_issue_t issue_q;
-  logic decoded_valid_q;
-  mgz_decoded_t decoded_q;
-  mgz_stat_evt_t [1:0] evt_q;
-  logic table_error_q;
-  logic [ITER_W-1:0] report_iterations;
-  mgz_stop_e report_stop;
-
-  always_comb begin
-    if (report_rec.err || report_rec.bypass) begin
-      report_iterations = '0;
-      report_stop = STOP_NONE;
-    end else begin
-      report_iterations = report_rec.started;
-      report_stop = report_rec.converged ? STOP_CONVERGED : report_rec.cause;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_valid_q   <= 1'b0;
-      decoded_valid_q <= 1'b0;
-      evt_q           <= '0;
-      table_error_q   <= 1'b0;
+      issue_valid_q <= 1'b0;
     end else begin
       issue_valid_q <= go;
-      decoded_valid_q <= report_n;
-      table_error_q <= table_error & running_q;
-      evt_q[0].valid <= report_n & ~report_rec.err & ~report_rec.bypass;
-      evt_q[1].valid  <= report_n & ~report_rec.err & ~report_rec.bypass &
-          (report_stop != STOP_CONVERGED);
-      if (report_n) begin
-        evt_q[0].kind   <= EVT_ITERATIONS;
-        evt_q[0].stream <= report_rec.stream;
-        evt_q[0].cause  <= DROP_NO_SLOT;
-        evt_q[0].amount <= report_iterations;
-        evt_q[1].kind   <= EVT_NONCONVERGED;
-        evt_q[1].stream <= report_rec.stream;
-        evt_q[1].cause  <= DROP_NO_SLOT;
-        evt_q[1].amount <= ITER_W'(1);
-      end
     end
   end
 
@@ -648,31 +607,32 @@ module mgz_seq
     if (go) begin
       issue_q <= issue_n;
     end
-    if (report_n) begin
-      decoded_q.subslot                <= report_rec.subslot;
-      decoded_q.status.iterations      <= report_iterations;
-      decoded_q.status.stop            <= report_stop;
-      decoded_q.status.bch_corrections <= '0;
-      decoded_q.status.bch_fail        <= 1'b0;
-      decoded_q.status.err             <= report_rec.err ? ERR_TABLE : ERR_NONE;
-    end
   end
 
-  assign seq_ldpc_issue_valid   = issue_valid_q;
-  assign seq_ldpc_issue         = issue_q;
-  assign seq_ldpc_squash        = squash_q;
-  assign seq_pool_ft_valid      = issue_valid_q & issue_q.first_touch;
-  assign seq_pool_ft_subslot    = issue_q.subslot;
-  assign seq_pool_ft_group      = issue_q.group;
-  assign seq_pool_decoded_valid = decoded_valid_q;
-  assign seq_pool_decoded       = decoded_q;
-  assign seq_regs_evt           = evt_q;
-
-  always_comb begin
-    seq_regs_err = '0;
-    seq_regs_err.table_error = table_error_q;
-  end
-
+  assign seq_ldpc_issue_valid = issue_valid_q;
+  assign seq_ldpc_issue = issue_q;
+  assign seq_ldpc_squash = squash_q;
+  assign seq_pool_ft_valid = issue_valid_q & issue_q.first_touch;
+  assign seq_pool_ft_subslot = issue_q.subslot;
+  assign seq_pool_ft_group = issue_q.group;
   assign seq_regs_idle = !front_valid_q && !back_valid_q && (inflight_q == '0) && !issue_valid_q;
+
+  mgz_seq_report u_report (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .report                (report_n),
+    .report_subslot        (report_rec.subslot),
+    .report_stream         (report_rec.stream),
+    .report_err            (report_rec.err),
+    .report_bypass         (report_rec.bypass),
+    .report_converged      (report_rec.converged),
+    .report_cause          (report_rec.cause),
+    .report_started        (report_rec.started),
+    .table_error           (table_error & running_q),
+    .seq_pool_decoded_valid(seq_pool_decoded_valid),
+    .seq_pool_decoded      (seq_pool_decoded),
+    .seq_regs_evt          (seq_regs_evt),
+    .seq_regs_err          (seq_regs_err)
+  );
 
 endmodule

@@ -5,32 +5,60 @@
 module mgz_seq_chk
   import mgz_pkg::*;
 #(
+  parameter int unsigned GROUPS = GROUPS_NORMAL,
   parameter int unsigned PEND_W = DEGREE_W,
   parameter int unsigned INFLIGHT_W = 7,
-  parameter int unsigned LAYERS_W = 5
+  parameter int unsigned LAYERS_W = 5,
+  parameter int unsigned WINDOW = 4
 ) (
-  input logic                                            clk,
-  input logic                                            rst_n,
-  input logic                                            go,
-  input logic            [              1:0]             quarter_now,
-  input mgz_issue_t                                      issue_n,
-  input logic            [GROUPS_NORMAL-1:0][PEND_W-1:0] pend_q,
-  input logic            [   INFLIGHT_W-1:0]             inflight_q,
-  input logic            [     LAYERS_W-1:0]             layers_inflight_q,
-  input logic                                            notice_write,
-  input mgz_writeback_t                                  ldpc_seq_wb,
-  input logic                                            squash_q,
-  input logic                                            front_valid_q,
-  input logic                                            back_valid_q,
-  input logic                                            iter_event,
-  input logic                                            hd_event,
-  input logic                                            pool_seq_valid,
-  input mgz_slot_frame_t                                 pool_seq_frame,
-  input logic                                            seq_pool_ready,
-  input logic                                            seq_pool_decoded_valid,
-  input logic                                            seq_ldpc_issue_valid,
-  input logic                                            seq_ldpc_squash
+  input logic                                         clk,
+  input logic                                         rst_n,
+  input logic                                         go,
+  input logic            [           1:0]             quarter_now,
+  input mgz_issue_t                                   issue_n,
+  input logic            [    GROUPS-1:0][PEND_W-1:0] pend_q,
+  input logic            [INFLIGHT_W-1:0]             inflight_q,
+  input logic            [  LAYERS_W-1:0]             layers_inflight_q,
+  input logic                                         notice_write,
+  input mgz_writeback_t                               ldpc_seq_wb,
+  input logic                                         squash_q,
+  input logic                                         front_valid_q,
+  input logic                                         back_valid_q,
+  input logic                                         iter_event,
+  input logic                                         running_q,
+  input logic                                         hold,
+  input logic                                         cont_q,
+  input logic                                         pick_valid,
+  input logic                                         select_stop,
+  input logic                                         stall,
+  input logic            [    WINDOW-1:0]             candidate,
+  input logic            [    WINDOW-1:0]             slot_busy,
+  input logic            [ SUBSLOT_W-1:0]             front_subslot,
+  input logic                                         hd_event,
+  input logic                                         pool_seq_valid,
+  input mgz_slot_frame_t                              pool_seq_frame,
+  input logic                                         seq_pool_ready,
+  input logic                                         seq_pool_decoded_valid,
+  input logic                                         seq_ldpc_issue_valid,
+  input logic                                         seq_ldpc_squash
 );
+
+  // cycle classes for the throughput monitors of the testbenches
+  logic mon_running;
+  logic mon_hazard_stall;
+  logic mon_starved;
+  logic mon_full_stall;
+  logic [SUBSLOT_W-1:0] mon_front_subslot;
+  logic mon_blocked;
+  logic mon_idle;
+
+  assign mon_running       = front_valid_q && running_q && !hold;
+  assign mon_blocked       = |(candidate & slot_busy);
+  assign mon_idle          = mon_running && !go && !cont_q;
+  assign mon_hazard_stall  = mon_idle && !pick_valid && mon_blocked;
+  assign mon_starved       = mon_idle && !pick_valid && !mon_blocked;
+  assign mon_full_stall    = mon_idle && pick_valid && !select_stop && stall;
+  assign mon_front_subslot = front_subslot;
 
   // hazard rule as the sequencer sees it; the core's checker counts the
   // memory writes on its own
@@ -83,9 +111,11 @@ module mgz_seq_chk
 endmodule
 
 bind mgz_seq mgz_seq_chk #(
+  .GROUPS    (GROUPS),
   .PEND_W    (PEND_W),
   .INFLIGHT_W(INFLIGHT_W),
-  .LAYERS_W  (LAYERS_W)
+  .LAYERS_W  (LAYERS_W),
+  .WINDOW    (WINDOW)
 ) u_seq_chk (
   .clk                   (clk),
   .rst_n                 (rst_n),
@@ -101,6 +131,15 @@ bind mgz_seq mgz_seq_chk #(
   .front_valid_q         (front_valid_q),
   .back_valid_q          (back_valid_q),
   .iter_event            (iter_event),
+  .running_q             (running_q),
+  .hold                  (hold),
+  .cont_q                (cont_q),
+  .pick_valid            (pick_valid),
+  .select_stop           (select_stop),
+  .stall                 (stall),
+  .candidate             (candidate),
+  .slot_busy             (slot_busy),
+  .front_subslot         (front_q.subslot),
   .hd_event              (hd_event),
   .pool_seq_valid        (pool_seq_valid),
   .pool_seq_frame        (pool_seq_frame),

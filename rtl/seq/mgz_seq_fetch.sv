@@ -1,6 +1,7 @@
 module mgz_seq_fetch
   import mgz_pkg::*;
 #(
+  parameter  int unsigned GROUPS = GROUPS_NORMAL,
   localparam int unsigned IDX_W  = DEGREE_W - 1,
   localparam int unsigned LSEQ_W = 3
 ) (
@@ -29,8 +30,13 @@ module mgz_seq_fetch
 );
 
   localparam int unsigned RUN_MAX = 4;
+  // groups of a short frame; a harness may elaborate fewer groups than a
+  // frame has
+  localparam int unsigned SHORT_SPAN = (GROUPS < GROUPS_SHORT) ? GROUPS : GROUPS_SHORT;
   localparam int unsigned RUN_W = $clog2(RUN_MAX + 1);
-  localparam int unsigned LAT = DESC_RD_LATENCY;
+  // the read data is registered before the table checks, so the descriptor
+  // store's output path ends at a flop
+  localparam int unsigned LAT = DESC_RD_LATENCY + 1;
 
   logic active_q;
   logic bypass_q;
@@ -45,6 +51,7 @@ module mgz_seq_fetch
 
   logic [LAT-1:0] pipe_valid_q;
   logic [LAT-1:0][CIRC_IDX_W-1:0] pipe_circ_q;
+  mgz_desc_t rd_data_q;
 
   assign count_bad = (desc_count == '0) || (desc_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
   assign request   = active_q & allow & ~stop & ~start;
@@ -80,14 +87,17 @@ module mgz_seq_fetch
     if (start) begin
       base_q   <= desc_base;
       layers_q <= layers;
-      groups_q <= is_short ? GROUP_W'(GROUPS_SHORT) : GROUP_W'(GROUPS_NORMAL);
+      groups_q <= is_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
       if (bypass) begin
-        last_q <= is_short ? CIRC_IDX_W'(GROUPS_SHORT - 1) : CIRC_IDX_W'(GROUPS_NORMAL - 1);
+        last_q <= is_short ? CIRC_IDX_W'(SHORT_SPAN - 1) : CIRC_IDX_W'(GROUPS - 1);
       end else begin
         last_q <= CIRC_IDX_W'(desc_count - 1'b1);
       end
     end
     pipe_circ_q <= {pipe_circ_q[LAT-2:0], next_q};
+    if (pipe_valid_q[LAT-2]) begin
+      rd_data_q <= regs_seq_desc_rd_data;
+    end
   end
 
   assign seq_regs_desc_rd_valid = request & ~bypass_q;
@@ -109,7 +119,7 @@ module mgz_seq_fetch
   logic [GROUP_W-1:0] previous_group_q;
   logic layer_start_q;
   logic [RUN_W-1:0] run_q;
-  logic [(1<<GROUP_W)-1:0] seen_q;
+  logic [GROUPS-1:0] seen_q;
   logic arrive;
   logic final_desc;
   logic [7:0] fault;
@@ -128,7 +138,7 @@ module mgz_seq_fetch
           group: GROUP_W'(circ)
       };
     end else begin
-      desc = regs_seq_desc_rd_data;
+      desc = rd_data_q;
     end
   end
 

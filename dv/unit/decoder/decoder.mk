@@ -3,9 +3,13 @@ DECODER_OUT := $(BUILD)/decoder
 DECODER_RTL := rtl/common/mgz_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/seq/mgz_seq_fetch.sv \
+  rtl/seq/mgz_seq_hazard.sv \
+  rtl/seq/mgz_seq_report.sv \
   rtl/seq/mgz_seq.sv \
   rtl/ldpc/mgz_ldpc_rotate.sv \
   rtl/ldpc/mgz_ldpc_cnu.sv \
+  rtl/ldpc/mgz_ldpc_min_gen.sv \
+  rtl/ldpc/mgz_ldpc_commit.sv \
   rtl/ldpc/mgz_ldpc.sv
 DECODER_CHK := rtl/seq/mgz_seq_chk.sv \
   rtl/ldpc/mgz_ldpc_chk.sv
