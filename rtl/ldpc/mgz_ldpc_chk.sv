@@ -38,6 +38,11 @@ module mgz_ldpc_chk
   int writes_pending[GROUPS_NORMAL];
   int cycle;
   int last_write;
+  int last_subslot[GROUPS_NORMAL];
+  int run_issued;
+  logic run_start;
+  logic switch_clear;
+  logic run_covered;
   logic group_clear;
   logic order_ok;
   logic time_ok;
@@ -45,6 +50,23 @@ module mgz_ldpc_chk
   // writes counted here from the memory port itself, apart from the
   // sequencer's own counters
   assign group_clear = (writes_pending[int'(seq_ldpc_issue.group)] == 0);
+  assign run_start = (seq_ldpc_issue.quarter == '0) && !seq_ldpc_issue.repeat_group;
+  assign switch_clear = group_clear ||
+      (last_subslot[int'(seq_ldpc_issue.group)] == int'(seq_ldpc_issue.subslot));
+  assign run_covered = (writes_pending[int'(seq_ldpc_issue.group)] <= run_issued);
+
+  // subslot of each group's last issue, and the issues of the run in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_issued <= 0;
+      for (int group = 0; group < GROUPS_NORMAL; group++) begin
+        last_subslot[group] <= -1;
+      end
+    end else if (seq_ldpc_issue_valid) begin
+      run_issued <= run_start ? 1 : run_issued + 1;
+      last_subslot[int'(seq_ldpc_issue.group)] <= int'(seq_ldpc_issue.subslot);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,6 +147,17 @@ module mgz_ldpc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_ldpc_issue_valid && !seq_ldpc_squash && (seq_ldpc_issue.quarter == '0) &&
         !seq_ldpc_issue.repeat_group |-> group_clear);
+
+  // nor a group whose writes in flight belong to the frame before (a frame
+  // switch)
+  a_switch_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ldpc_issue_valid && !seq_ldpc_squash && run_start |-> switch_clear);
+
+  // later quarters and repeats wait only on the writes of their own run
+  a_run_exempt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ldpc_issue_valid && !seq_ldpc_squash && !run_start |-> run_covered);
 
   // write-back in issue order, on the fixed schedule: a layer's first write
   // lands LDPC_P + 1 cycles after its last issue (LDPC_P plus the layer

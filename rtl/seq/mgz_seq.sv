@@ -89,6 +89,7 @@ module mgz_seq
   logic table_error;
 
   // front frame settings
+  logic [ITER_W-1:0] offer_cap;
   logic [ITER_W-1:0] cap_q;
   logic [ITER_W-1:0] budget_q;
   mgz_minsum_e ms_mode_q;
@@ -449,7 +450,7 @@ module mgz_seq
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      cap_q <= (pool_seq_frame.frame.iter_cap == '0) ? ITER_W'(1) : pool_seq_frame.frame.iter_cap;
+      cap_q <= offer_cap;
       budget_q <= pool_seq_frame.frame.iter_budget;
       ms_mode_q <= pool_seq_frame.frame.code.ms_mode;
       ms_param_q <= pool_seq_frame.frame.code.ms_param;
@@ -460,7 +461,13 @@ module mgz_seq
     end
   end
 
-  // descriptor fetch
+  // descriptor fetch; a frame whose descriptors were fetched ahead, behind
+  // the last pass of the frame before, is adopted instead of started
+  logic fetch_chained;
+  logic fetch_adopt;
+  logic fetch_stop;
+  logic halt_keep;
+  logic [ITER_W-1:0] fetch_cap;
   logic fetch_start;
   logic fetch_bypass;
   logic [DESC_ADDR_W-1:0] fetch_base;
@@ -468,13 +475,20 @@ module mgz_seq
   logic [LAYER_W-1:0] fetch_layers;
   logic fetch_short;
 
-  assign fetch_start  = accept | restart;
+  assign offer_cap = (pool_seq_frame.frame.iter_cap == '0) ? ITER_W'(1) :
+      pool_seq_frame.frame.iter_cap;
+  assign halt_keep = fetch_chained && select_stop && front_valid_q && running_q && !hold &&
+      (front_q.bypass || (front_q.started >= cap_q));
+  assign fetch_start = (accept & ~fetch_chained) | restart;
+  assign fetch_adopt = accept & fetch_chained;
+  assign fetch_stop = front_halt & ~halt_keep;
+  assign fetch_cap = accept ? offer_cap : cap_q;
   assign fetch_bypass = accept ? pool_seq_frame.frame.bypass : front_q.bypass;
-  assign fetch_base   = accept ? pool_seq_frame.frame.code.desc_base : desc_base_q;
-  assign fetch_count  = accept ? pool_seq_frame.frame.code.desc_count : desc_count_q;
+  assign fetch_base = accept ? pool_seq_frame.frame.code.desc_base : desc_base_q;
+  assign fetch_count = accept ? pool_seq_frame.frame.code.desc_count : desc_count_q;
   assign fetch_layers = accept ? pool_seq_frame.frame.code.layers : layers_q;
-  assign fetch_short  = accept ? pool_seq_frame.frame.is_short : is_short_q;
-  assign fetch_allow  = (buf_count_q + BUF_W'(fetch_inflight)) < BUF_W'(BUF_DEPTH);
+  assign fetch_short = accept ? pool_seq_frame.frame.is_short : is_short_q;
+  assign fetch_allow = (buf_count_q + BUF_W'(fetch_inflight)) < BUF_W'(BUF_DEPTH);
 
   mgz_seq_fetch #(
     .GROUPS(GROUPS)
@@ -482,13 +496,23 @@ module mgz_seq
     .clk                   (clk),
     .rst_n                 (rst_n),
     .start                 (fetch_start),
-    .stop                  (front_halt),
+    .stop                  (fetch_stop),
     .allow                 (fetch_allow),
     .bypass                (fetch_bypass),
     .desc_base             (fetch_base),
     .desc_count            (fetch_count),
     .layers                (fetch_layers),
     .is_short              (fetch_short),
+    .cap                   (fetch_cap),
+    .adopt                 (fetch_adopt),
+    .next_valid            (pool_seq_valid),
+    .next_bypass           (pool_seq_frame.frame.bypass),
+    .next_base             (pool_seq_frame.frame.code.desc_base),
+    .next_count            (pool_seq_frame.frame.code.desc_count),
+    .next_layers           (pool_seq_frame.frame.code.layers),
+    .next_short            (pool_seq_frame.frame.is_short),
+    .next_cap              (offer_cap),
+    .chained               (fetch_chained),
     .seq_regs_desc_rd_valid(seq_regs_desc_rd_valid),
     .seq_regs_desc_rd_addr (seq_regs_desc_rd_addr),
     .regs_seq_desc_rd_data (regs_seq_desc_rd_data),
@@ -505,13 +529,15 @@ module mgz_seq
 
   // window storage: the issued entry leaves and the rest close up behind it
   logic flush;
+  logic window_flush;
 
-  assign flush = front_halt | restart | accept;
+  assign flush        = front_halt | restart | accept;
+  assign window_flush = fetch_stop | restart | fetch_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_count_q <= '0;
-    end else if (flush) begin
+    end else if (window_flush) begin
       buf_count_q <= '0;
     end else begin
       buf_count_q <= buf_count_q - BUF_W'(remove) + BUF_W'(arrive_valid);

@@ -40,6 +40,7 @@ module mgz_seq_chk
   input logic                                         seq_pool_ready,
   input logic                                         seq_pool_decoded_valid,
   input logic                                         seq_ldpc_issue_valid,
+  input mgz_issue_t                                   seq_ldpc_issue,
   input logic                                         seq_ldpc_squash
 );
 
@@ -90,6 +91,16 @@ module mgz_seq_chk
 
   a_hd_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) hd_event |-> front_valid_q || back_valid_q);
+
+  // a later quarter or a repeat follows an issue of its own group at once
+  a_run_joined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ldpc_issue_valid && ((seq_ldpc_issue.quarter != 2'd0) || seq_ldpc_issue.repeat_group)
+        |-> $past(
+      seq_ldpc_issue_valid
+  ) && (seq_ldpc_issue.group == $past(
+      seq_ldpc_issue.group
+  )));
 
   a_squash_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) seq_ldpc_squash |=> !seq_ldpc_squash);
@@ -146,5 +157,6 @@ bind mgz_seq mgz_seq_chk #(
   .seq_pool_ready        (seq_pool_ready),
   .seq_pool_decoded_valid(seq_pool_decoded_valid),
   .seq_ldpc_issue_valid  (seq_ldpc_issue_valid),
+  .seq_ldpc_issue        (seq_ldpc_issue),
   .seq_ldpc_squash       (seq_ldpc_squash)
 );

@@ -15,6 +15,16 @@ module mgz_seq_fetch
   input  logic      [  DESC_ADDR_W:0] desc_count,
   input  logic      [    LAYER_W-1:0] layers,
   input  logic                        is_short,
+  input  logic      [     ITER_W-1:0] cap,
+  input  logic                        adopt,
+  input  logic                        next_valid,
+  input  logic                        next_bypass,
+  input  logic      [DESC_ADDR_W-1:0] next_base,
+  input  logic      [  DESC_ADDR_W:0] next_count,
+  input  logic      [    LAYER_W-1:0] next_layers,
+  input  logic                        next_short,
+  input  logic      [     ITER_W-1:0] next_cap,
+  output logic                        chained,
   output logic                        seq_regs_desc_rd_valid,
   output logic      [DESC_ADDR_W-1:0] seq_regs_desc_rd_addr,
   input  mgz_desc_t                   regs_seq_desc_rd_data,
@@ -38,44 +48,130 @@ module mgz_seq_fetch
   // store's output path ends at a flop
   localparam int unsigned LAT = DESC_RD_LATENCY + 1;
 
+  // request side, which walks the list pass by pass; in a frame's last
+  // pass it goes on into the next frame's list instead of starting over, so
+  // that the window is full when that frame starts
   logic active_q;
   logic bypass_q;
   logic [DESC_ADDR_W-1:0] base_q;
   logic [CIRC_IDX_W-1:0] last_q;
+  logic [CIRC_IDX_W-1:0] next_q;
+  logic [ITER_W-1:0] pass_q;
+  logic [ITER_W-1:0] cap_q;
+  logic ended_q;
+  logic chained_q;
+  logic first_q;
+  logic count_bad;
+  logic next_bad;
+  logic start_error_q;
+  logic fault_pending_q;
+  logic request;
+  logic chain;
+  logic cancel;
+
+  // arrival side parameters, and those of the next frame until its first
+  // descriptor arrives
+  logic arrive_bypass_q;
+  logic [CIRC_IDX_W-1:0] arrive_last_q;
   logic [LAYER_W-1:0] layers_q;
   logic [GROUP_W-1:0] groups_q;
-  logic [CIRC_IDX_W-1:0] next_q;
-  logic count_bad;
-  logic start_error_q;
-  logic request;
+  logic pending_bypass_q;
+  logic [CIRC_IDX_W-1:0] pending_last_q;
+  logic [LAYER_W-1:0] pending_layers_q;
+  logic [GROUP_W-1:0] pending_groups_q;
+  logic ahead_q;
+  logic [DESC_ADDR_W-1:0] chain_base_q;
+  logic [DESC_ADDR_W:0] chain_count_q;
+  logic chain_short_q;
+  logic [ITER_W-1:0] chain_cap_q;
+  logic chain_match;
+
+  logic arrive;
+  logic arrive_first;
+  logic [7:0] fault;
+  logic ahead_now;
+  logic ahead_fault;
 
   logic [LAT-1:0] pipe_valid_q;
+  logic [LAT-1:0] pipe_first_q;
   logic [LAT-1:0][CIRC_IDX_W-1:0] pipe_circ_q;
   mgz_desc_t rd_data_q;
 
-  assign count_bad = (desc_count == '0) || (desc_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
-  assign request   = active_q & allow & ~stop & ~start;
+  function automatic logic [CIRC_IDX_W-1:0] list_last(
+      input logic frame_bypass, input logic frame_short, input logic [DESC_ADDR_W:0] count);
+    if (frame_bypass) begin
+      list_last = frame_short ? CIRC_IDX_W'(SHORT_SPAN - 1) : CIRC_IDX_W'(GROUPS - 1);
+    end else begin
+      list_last = CIRC_IDX_W'(count - 1'b1);
+    end
+  endfunction
 
-  // request side; the list is walked round and round until the frame stops
+  assign count_bad = (desc_count == '0) || (desc_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
+  assign next_bad = (next_count == '0) || (next_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
+  assign cancel = stop | table_error;
+  assign request = active_q & ~ended_q & allow & ~cancel & ~start;
+  assign chain     = active_q & ended_q & ~chained_q & next_valid & (next_bypass | ~next_bad) &
+      ~cancel & ~start;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q      <= 1'b0;
-      bypass_q      <= 1'b0;
-      start_error_q <= 1'b0;
-      next_q        <= '0;
-      pipe_valid_q  <= '0;
+      active_q        <= 1'b0;
+      bypass_q        <= 1'b0;
+      start_error_q   <= 1'b0;
+      fault_pending_q <= 1'b0;
+      next_q          <= '0;
+      pass_q          <= '0;
+      ended_q         <= 1'b0;
+      chained_q       <= 1'b0;
+      first_q         <= 1'b0;
+      pipe_valid_q    <= '0;
     end else begin
-      start_error_q <= start & ~bypass & count_bad;
+      start_error_q <= (start & ~bypass & count_bad) | (adopt & (fault_pending_q | ahead_fault));
       if (start) begin
-        active_q <= bypass | ~count_bad;
-        bypass_q <= bypass;
-        next_q   <= '0;
-      end else if (stop || table_error) begin
-        active_q <= 1'b0;
-      end else if (request) begin
-        next_q <= (next_q == last_q) ? '0 : next_q + 1'b1;
+        active_q        <= bypass | ~count_bad;
+        bypass_q        <= bypass;
+        next_q          <= '0;
+        pass_q          <= ITER_W'(1);
+        ended_q         <= 1'b0;
+        chained_q       <= 1'b0;
+        first_q         <= 1'b0;
+        fault_pending_q <= 1'b0;
+      end else if (cancel) begin
+        active_q        <= 1'b0;
+        ended_q         <= 1'b0;
+        chained_q       <= 1'b0;
+        first_q         <= 1'b0;
+        fault_pending_q <= 1'b0;
+      end else if (chain) begin
+        bypass_q  <= next_bypass;
+        next_q    <= '0;
+        pass_q    <= ITER_W'(1);
+        ended_q   <= 1'b0;
+        chained_q <= 1'b1;
+        first_q   <= 1'b1;
+      end else begin
+        if (adopt) begin
+          chained_q       <= 1'b0;
+          fault_pending_q <= 1'b0;
+        end
+        if (ahead_fault) begin
+          active_q <= 1'b0;
+          if (!adopt) begin
+            fault_pending_q <= 1'b1;
+          end
+        end else if (request) begin
+          first_q <= 1'b0;
+          if (next_q != last_q) begin
+            next_q <= next_q + 1'b1;
+          end else if (bypass_q || (pass_q >= cap_q)) begin
+            ended_q <= 1'b1;
+          end else begin
+            next_q <= '0;
+            pass_q <= pass_q + 1'b1;
+          end
+        end
       end
-      if (start || stop || table_error) begin
+      if (start || cancel || ahead_fault) begin
         pipe_valid_q <= '0;
       end else begin
         pipe_valid_q <= {pipe_valid_q[LAT-2:0], request};
@@ -85,23 +181,41 @@ module mgz_seq_fetch
 
   always_ff @(posedge clk) begin
     if (start) begin
-      base_q   <= desc_base;
-      layers_q <= layers;
-      groups_q <= is_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
-      if (bypass) begin
-        last_q <= is_short ? CIRC_IDX_W'(SHORT_SPAN - 1) : CIRC_IDX_W'(GROUPS - 1);
-      end else begin
-        last_q <= CIRC_IDX_W'(desc_count - 1'b1);
-      end
+      base_q <= desc_base;
+      cap_q  <= cap;
+      last_q <= list_last(bypass, is_short, desc_count);
+    end else if (chain) begin
+      base_q <= next_base;
+      cap_q  <= next_cap;
+      last_q <= list_last(next_bypass, next_short, next_count);
     end
-    pipe_circ_q <= {pipe_circ_q[LAT-2:0], next_q};
+    if (chain) begin
+      chain_base_q     <= next_base;
+      chain_count_q    <= next_count;
+      chain_short_q    <= next_short;
+      chain_cap_q      <= next_cap;
+      pending_bypass_q <= next_bypass;
+      pending_last_q   <= list_last(next_bypass, next_short, next_count);
+      pending_layers_q <= next_layers;
+      pending_groups_q <= next_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
+    end
+    pipe_circ_q  <= {pipe_circ_q[LAT-2:0], next_q};
+    pipe_first_q <= {pipe_first_q[LAT-2:0], first_q};
     if (pipe_valid_q[LAT-2]) begin
       rd_data_q <= regs_seq_desc_rd_data;
     end
   end
 
+  // the frame on offer must still be the one fetched ahead, or it is
+  // started afresh
+  assign chain_match = next_valid && (next_base == chain_base_q) &&
+      (next_count == chain_count_q) && (next_bypass == pending_bypass_q) &&
+      (next_short == chain_short_q) && (next_layers == pending_layers_q) &&
+      (next_cap == chain_cap_q);
+  assign chained = chained_q & chain_match;
+
   assign seq_regs_desc_rd_valid = request & ~bypass_q;
-  assign seq_regs_desc_rd_addr  = base_q + DESC_ADDR_W'(next_q);
+  assign seq_regs_desc_rd_addr = base_q + DESC_ADDR_W'(next_q);
 
   always_comb begin
     inflight = '0;
@@ -120,16 +234,50 @@ module mgz_seq_fetch
   logic layer_start_q;
   logic [RUN_W-1:0] run_q;
   logic [GROUPS-1:0] seen_q;
-  logic arrive;
   logic final_desc;
-  logic [7:0] fault;
 
-  assign arrive = pipe_valid_q[LAT-1];
-  assign circ = pipe_circ_q[LAT-1];
-  assign final_desc = (circ == last_q);
+  logic frame_bypass;
+  logic [CIRC_IDX_W-1:0] frame_last;
+  logic [LAYER_W-1:0] frame_layers;
+  logic [GROUP_W-1:0] frame_groups;
+
+  assign arrive       = pipe_valid_q[LAT-1];
+  assign arrive_first = pipe_first_q[LAT-1];
+  assign circ         = pipe_circ_q[LAT-1];
+  assign frame_bypass = arrive_first ? pending_bypass_q : arrive_bypass_q;
+  assign frame_last   = arrive_first ? pending_last_q : arrive_last_q;
+  assign frame_layers = arrive_first ? pending_layers_q : layers_q;
+  assign frame_groups = arrive_first ? pending_groups_q : groups_q;
+  assign final_desc   = (circ == frame_last);
+
+  // the next frame's arrival parameters take over with its first
+  // descriptor; its table errors wait until the frame is taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= 1'b0;
+    end else if (start || cancel || adopt) begin
+      ahead_q <= 1'b0;
+    end else if (arrive && arrive_first) begin
+      ahead_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      arrive_bypass_q <= bypass;
+      arrive_last_q   <= list_last(bypass, is_short, desc_count);
+      layers_q        <= layers;
+      groups_q        <= is_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
+    end else if (arrive && arrive_first) begin
+      arrive_bypass_q <= pending_bypass_q;
+      arrive_last_q   <= pending_last_q;
+      layers_q        <= pending_layers_q;
+      groups_q        <= pending_groups_q;
+    end
+  end
 
   always_comb begin
-    if (bypass_q) begin
+    if (frame_bypass) begin
       desc = '{
           repeat_group: 1'b0,
           staircase: 1'b0,
@@ -144,19 +292,21 @@ module mgz_seq_fetch
 
   always_comb begin
     fault = '0;
-    if (!bypass_q) begin
-      fault[0] = desc.group >= groups_q;
+    if (!frame_bypass) begin
+      fault[0] = desc.group >= frame_groups;
       fault[1] = desc.shift >= SHIFT_W'(CIRC_SIZE);
       fault[2] = desc.repeat_group && (layer_start_q || (desc.group != previous_group_q));
       fault[3] = !desc.repeat_group && seen_q[desc.group];
       fault[4] = final_desc && !desc.last_in_layer;
       fault[5] = position_q >= DEGREE_W'(MAX_LAYER_DEGREE);
-      fault[6] = (layer_q >= layers_q) || (layer_q >= LAYER_W'(MAX_LAYERS));
+      fault[6] = (layer_q >= frame_layers) || (layer_q >= LAYER_W'(MAX_LAYERS));
       fault[7] = desc.repeat_group && (run_q >= RUN_W'(RUN_MAX));
     end
   end
 
-  assign table_error = start_error_q | (arrive & (|fault) & ~start);
+  assign ahead_now   = chained_q & (ahead_q | arrive_first);
+  assign ahead_fault = arrive & ahead_now & (|fault);
+  assign table_error = start_error_q | (arrive & (|fault) & ~ahead_now & ~start);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,12 +319,11 @@ module mgz_seq_fetch
       seen_q           <= '0;
     end else if (start) begin
       layer_q       <= '0;
-      lseq_q        <= '0;
       position_q    <= '0;
       layer_start_q <= 1'b1;
       run_q         <= '0;
       seen_q        <= '0;
-    end else if (arrive && !table_error) begin
+    end else if (arrive && !(|fault)) begin
       previous_group_q <= desc.group;
       run_q <= desc.repeat_group ? run_q + 1'b1 : RUN_W'(1);
       if (desc.last_in_layer) begin
@@ -191,7 +340,7 @@ module mgz_seq_fetch
     end
   end
 
-  assign arrive_valid    = arrive & ~table_error & ~stop;
+  assign arrive_valid    = arrive & ~(|fault) & ~cancel & ~start;
   assign arrive_desc     = desc;
   assign arrive_circ     = circ;
   assign arrive_layer    = layer_q;

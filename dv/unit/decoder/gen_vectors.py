@@ -48,6 +48,7 @@ COVER_BEHIND = 4
 COVER_REORDER_LARGE = 8
 COVER_REORDER_SMALL = 16
 COVER_SWITCH = 32
+COVER_AHEAD = 64
 
 
 def build_code(rng, groups, layers, degrees, repeats):
@@ -151,8 +152,10 @@ def stop_wait_codes(rng):
     that are written long before, so its first layer can issue at once."""
     waiting = [list(range(0, 11)), list(range(11, 26)), list(range(26, 45)) + [0, 1, 2, 3]]
     ready = [list(range(4, 15)), list(range(15, 30)), list(range(30, 45)) + [0, 1, 2, 3]]
+    # opens on the group that the first code writes last, then free ones
+    behind = [[3] + list(range(4, 15)), list(range(15, 30)), list(range(30, 45)) + [0, 1, 2]]
     codes = []
-    for layout in (waiting, ready):
+    for layout in (waiting, ready, behind):
         descs = []
         for layer in layout:
             for group in layer:
@@ -524,7 +527,7 @@ def directed(vs, rng):
     # a cap stop and a budget stop at an iteration end where no circulant of
     # the next iteration is eligible; the frame behind starts within the
     # bench's switch bound
-    waiting, ready = stop_wait_codes(rng)
+    waiting, ready, behind = stop_wait_codes(rng)
     vs.place("stop_wait", waiting, GROUPS_SHORT, 3)
     vs.place("stop_ready", ready, GROUPS_SHORT, 3)
     vs.add("stop_cap", "stop_wait", random_llr(rng, GROUPS_SHORT), 2)
@@ -533,6 +536,14 @@ def directed(vs, rng):
     vs.add("stop_budget", "stop_wait", random_llr(rng, GROUPS_SHORT), 20, 1, 0, no_gap=True)
     vs.add("stop_next", "stop_ready", random_llr(rng, GROUPS_SHORT), 2, no_gap=True,
            cover=COVER_SWITCH)
+
+    # behind a cap stop the window holds the next frame's first descriptors
+    # when it starts, so its oldest entry, which waits on the frame before,
+    # costs no cycle
+    vs.place("stop_behind", behind, GROUPS_SHORT, 3)
+    vs.add("stop_cap", "stop_wait", random_llr(rng, GROUPS_SHORT), 2, no_gap=True)
+    vs.add("ahead_next", "stop_behind", random_llr(rng, GROUPS_SHORT), 2, no_gap=True,
+           cover=COVER_AHEAD)
 
     # a core reset while the second of two clean frames issues; whichever
     # frame comes first after it must converge in its first iteration

@@ -28,6 +28,10 @@ module tb_decoder
   // cycles from a stopped frame's last issue to the first issue of the frame
   // behind it: stop, hand-over, accept, descriptor read and window
   localparam int unsigned SWITCH_GAP_MAX = DESC_RD_LATENCY + 6;
+  // behind a cap stop the next frame's descriptors are fetched ahead, so
+  // only the stop and the hand-over remain
+  localparam int unsigned COVER_AHEAD = 64;
+  localparam int unsigned AHEAD_GAP_MAX = 2;
   // issues of a frame flagged for a reset before the reset is applied
   localparam int unsigned RESET_AFTER_ISSUES = 8;
 
@@ -349,6 +353,7 @@ module tb_decoder
     int   groups;
     int   bad_groups;
     int   expect_cover;
+    longint switch_gap;
     logic ok;
     frame = slot_frame[int'(decoded.subslot)];
     ok = 1'b1;
@@ -418,14 +423,20 @@ module tb_decoder
       $display("frame %0d: no first-layer circulant waited on the frame before", frame);
       ok = 1'b0;
     end
-    if ((expect_cover & COVER_SWITCH) != 0 &&
-        (frame == 0 || first_issue[frame] - last_issue[frame-1] - 1 > SWITCH_GAP_MAX)) begin
+    switch_gap = (frame == 0) ? -1 : first_issue[frame] - last_issue[frame-1] - 1;
+    if ((expect_cover & COVER_SWITCH) != 0 && (frame == 0 || switch_gap > SWITCH_GAP_MAX)) begin
       $display("frame %0d: %0d idle cycles after the frame before, at most %0d allowed", frame,
-               first_issue[frame] - last_issue[frame-1] - 1, SWITCH_GAP_MAX);
+               switch_gap, SWITCH_GAP_MAX);
+      ok = 1'b0;
+    end
+    if ((expect_cover & COVER_AHEAD) != 0 &&
+        (frame == 0 || switch_gap > AHEAD_GAP_MAX || lead_hazards[frame] != 0)) begin
+      $display("frame %0d: %0d idle cycles and %0d hazard stalls before its first issue", frame,
+               switch_gap, lead_hazards[frame]);
       ok = 1'b0;
     end
     judge(frame, ok, $sformatf(
-          "iterations %0d stop %0d err %0d, %0d issues, %0d hazard stalls, %0d reorders, %0d held runs, %0d squashes, %0d waits behind",
+          "iterations %0d stop %0d err %0d, %0d issues, %0d hazard stalls, %0d reorders, %0d held runs, %0d squashes, %0d waits behind, %0d idle before",
           decoded.status.iterations,
           decoded.status.stop,
           decoded.status.err,
@@ -434,7 +445,8 @@ module tb_decoder
           reorders[frame],
           run_held[frame],
           squashes[frame],
-          behind[frame]
+          behind[frame],
+          switch_gap
           ));
   endtask
 
