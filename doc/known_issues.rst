@@ -9,21 +9,14 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-Two tests of ``make test`` fail:
+One test of ``make test`` fails, in both builds:
 
 - ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
   3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
-  deinterleaver, so the case stops after its third frame. The memory lane
-  also leaves 77 cycles between back-to-back frames, 12 of them idle, where
-  the specification allows only the 65 header and table words. The three
-  frames that reached the demapper were taken without a stall.
-- ``test-top input_rate``: with both lanes at once the demapper takes every
-  cell without a stall, but in the large build the bit deinterleaver refuses
-  satellite-lane LLR beats for 1 or 2 cycles inside four of the nine
-  satellite frames (8PSK 3/5 and 16APSK 3/4 in DVB-S2 style, 16-QAM and
-  64-QAM), which the demapper's queue absorbs, and the memory lane leaves 2
-  to 12 idle cycles between back-to-back frames besides the 65 header and
-  table words.
+  deinterleaver, so the case stops after its third frame. The three frames
+  that reached the demapper were taken without a stall, with 65 cycles of
+  header and table words between them.
+- ``test-top-large input_rate_memory``: the same in the large build.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:
 
@@ -68,6 +61,18 @@ Weaknesses found by probes
 --------------------------
 
 These do not fail a test today.
+
+- With both lanes busy (``test-top-large input_rate``) the bit deinterleaver
+  refuses 16 header or table beats of the memory lane while a satellite frame
+  is in assembly, and the demapper in turn refuses 8. No cell is refused, so
+  the input rate holds, but those memory frames start a few cycles later.
+- In the small build with both lanes, seven of the eight back-to-back memory
+  frames of ``input_rate`` wait for a slot, so the check of the gap between
+  memory frames rests there on ``input_rate_memory``, which stops at its
+  third frame (see the failing tests).
+- The hazard share at the top level takes the sequencer's own class of each
+  idle cycle from its checker. The issue share is counted from hard-decision
+  writes, apart from the sequencer's bookkeeping.
 
 - At a frame start the decoder's issue window holds only the descriptors
   fetched so far, because the fetch runs at the issue rate, so a hazard on

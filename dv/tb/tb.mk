@@ -94,12 +94,14 @@ $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
 	$(if $(TOP_SIM_RUN),,-@$(MAKE) --no-print-directory $(TB_OBJ)/Vtb)
 	@$(TB_DEFAULT_RUN) $*
 
-# lint of the testbench itself on both builds, with its own waivers
+# lint of the testbench itself on both builds, with its own waivers; the
+# sequencer's checker is read too, because the performance monitor takes the
+# stall class from it
 lint-tb:
 	@for config in $(BUILDS); do \
 	  $(VERILATOR) --lint-only -Wall --timing --no-sched-zero-delay --timescale 1ps/1ps \
 	    --top-module tb rtl/lint/waivers.vlt dv/tb/tb_waivers.vlt \
-	    -F rtl/mgz_$$config.f +incdir+dv/tb -F dv/tb/tb.f || exit 1; \
+	    -F rtl/mgz_$$config.f rtl/seq/mgz_seq_chk.sv +incdir+dv/tb -F dv/tb/tb.f || exit 1; \
 	  $(SLANG) --quiet --top tb --timescale 1ps/1ps \
-	    -F rtl/mgz_$$config.f +incdir+dv/tb -F dv/tb/tb.f || exit 1; \
+	    -F rtl/mgz_$$config.f rtl/seq/mgz_seq_chk.sv +incdir+dv/tb -F dv/tb/tb.f || exit 1; \
 	done

@@ -4,9 +4,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_perf_monitor
   import mgz_pkg::*;
-#(
-  parameter bit HAZARD_CONNECTED = 1'b0
-) (
+(
   input logic clk,
   input logic rst_n,
 
@@ -17,10 +15,11 @@ module tb_perf_monitor
   input logic            issue_valid,
   input mgz_issue_t      issue,
   input logic            squash,
-  input logic            app_write,
   input logic            hd_write,
   input logic [SUBSLOT_W-1:0] hd_subslot,
   input logic            hazard_stall,
+  input logic            starved,
+  input logic            full_stall,
 
   // cell path
   input logic           cell_valid,
@@ -54,7 +53,6 @@ module tb_perf_monitor
     longint last_commit;
     longint issues;
     longint committed;
-    longint app_writes;
   } decoded_t;
 
   typedef struct {
@@ -75,14 +73,12 @@ module tb_perf_monitor
     bit aborted;
   } lane_frame_t;
 
-  bit hazard_connected = HAZARD_CONNECTED;
   longint cycle = 0;
 
   // decoder counts
   decoded_t decoded[$];
   int subslot_frame[SUBSLOTS];
   issue_entry_t issue_log[$];
-  int app_pending[$];
   int last_issued_frame = -1;
   int unsigned interleaved = 0;
   int unsigned unknown_writes = 0;
@@ -93,7 +89,12 @@ module tb_perf_monitor
   longint squashes = 0;
 
   // cycle-by-cycle record of the decoder, kept so that a window can be
-  // classified once its end is known: 1 issue, 2 hazard stall, 3 other idle
+  // classified once its end is known
+  localparam byte unsigned ACT_ISSUE = 1;
+  localparam byte unsigned ACT_HAZARD = 2;
+  localparam byte unsigned ACT_IDLE = 3;
+  localparam byte unsigned ACT_STARVED = 4;
+  localparam byte unsigned ACT_FULL = 5;
   byte unsigned activity[$];
 
   // cell path counts
@@ -115,6 +116,7 @@ module tb_perf_monitor
   longint cell_stalls_outside = 0;
   longint llr_stalls_outside = 0;
   longint llr_header_holds = 0;
+  longint cell_header_holds = 0;
   longint chunk_stalls = 0;
   int unsigned chunk_ends = 0;
 
@@ -122,7 +124,6 @@ module tb_perf_monitor
     cycle = 0;
     decoded.delete();
     issue_log.delete();
-    app_pending.delete();
     activity.delete();
     last_issued_frame = -1;
     interleaved = 0;
@@ -146,6 +147,7 @@ module tb_perf_monitor
     cell_stalls_outside = 0;
     llr_stalls_outside = 0;
     llr_header_holds = 0;
+    cell_header_holds = 0;
     chunk_stalls = 0;
     chunk_ends = 0;
     alloc_lanes.delete();
@@ -161,9 +163,7 @@ module tb_perf_monitor
   // committed when its hard decisions are written, which a squashed one
   // never is
   always @(posedge clk) begin
-    if (!rst_n) begin
-      app_pending.delete();
-    end else begin
+    if (rst_n) begin
       cycle++;
 
       if (pool_seq_valid && seq_pool_ready) begin
@@ -178,7 +178,6 @@ module tb_perf_monitor
         entry.last_commit = -1;
         entry.issues = 0;
         entry.committed = 0;
-        entry.app_writes = 0;
         subslot_frame[int'(pool_seq_frame.subslot)] = decoded.size();
         decoded.push_back(entry);
       end
@@ -189,19 +188,10 @@ module tb_perf_monitor
         else decoded[frame].committed++;
       end
 
-      // memory writes, for comparison: the core's checker drops every
-      // circulant in flight at a squash
-      if (squash) begin
-        squashes++;
-        app_pending.delete();
-      end else if (app_write && app_pending.size() != 0) begin
-        automatic int frame = app_pending.pop_front();
-        if (frame >= 0) decoded[frame].app_writes++;
-      end
+      if (squash) squashes++;
 
       if (issue_valid) begin
         automatic int frame = subslot_frame[int'(issue.subslot)];
-        app_pending.push_back(frame);
         issue_log.push_back('{frame, cycle});
         issues_total++;
         if (frame >= 0) begin
@@ -214,11 +204,15 @@ module tb_perf_monitor
           decoded[frame].issues++;
         end
         last_issued_frame = frame;
-        activity.push_back(8'd1);
+        activity.push_back(ACT_ISSUE);
       end else if (hazard_stall) begin
-        activity.push_back(8'd2);
+        activity.push_back(ACT_HAZARD);
+      end else if (starved) begin
+        activity.push_back(ACT_STARVED);
+      end else if (full_stall) begin
+        activity.push_back(ACT_FULL);
       end else begin
-        activity.push_back(8'd3);
+        activity.push_back(ACT_IDLE);
       end
     end
   end
@@ -248,15 +242,34 @@ module tb_perf_monitor
     return count;
   endfunction
 
+  function automatic longint issues_in(longint first, longint last);
+    return window_count(first, last, ACT_ISSUE);
+  endfunction
+
+  function automatic longint hazards_in(longint first, longint last);
+    return window_count(first, last, ACT_HAZARD);
+  endfunction
+
+  function automatic longint starved_in(longint first, longint last);
+    return window_count(first, last, ACT_STARVED);
+  endfunction
+
+  function automatic longint full_in(longint first, longint last);
+    return window_count(first, last, ACT_FULL);
+  endfunction
+
   // cell path
   always @(posedge clk) begin
     if (rst_n) begin
       automatic bit any_frame = in_frame[0] || in_frame[1];
       automatic bit any_llr_frame = llr_in_frame[0] || llr_in_frame[1];
 
+      // a refused beat counts against the frame of its own lane
       if (cell_valid && !cell_ready) begin
-        if (!any_frame) cell_stalls_outside++;
-        for (int lane = 0; lane < 2; lane++) if (in_frame[lane]) current[lane].stalls++;
+        automatic int lane = cell_beat.lane == LANE_SAT ? 1 : 0;
+        if (in_frame[lane]) current[lane].stalls++;
+        else if (any_frame) cell_header_holds++;
+        else cell_stalls_outside++;
       end
       if (llr_valid && !llr_ready) begin
         if (!any_llr_frame) llr_stalls_outside++;
@@ -361,10 +374,11 @@ bind mgz_top tb_perf_monitor u_perf_monitor (
   .issue_valid   (u_seq.seq_ldpc_issue_valid),
   .issue         (u_seq.seq_ldpc_issue),
   .squash        (u_seq.seq_ldpc_squash),
-  .app_write     (u_ldpc.app_wr_en),
   .hd_write      (u_ldpc.ldpc_pool_hd_valid),
   .hd_subslot    (u_ldpc.ldpc_pool_hd_subslot),
-  .hazard_stall  (1'b0),
+  .hazard_stall  (u_seq.u_seq_chk.mon_hazard_stall),
+  .starved       (u_seq.u_seq_chk.mon_starved),
+  .full_stall    (u_seq.u_seq_chk.mon_full_stall),
   .cell_valid    (u_demap.cellin_demap_valid),
   .cell_beat     (u_demap.cellin_demap_beat),
   .cell_ready    (u_demap.demap_cellin_ready),

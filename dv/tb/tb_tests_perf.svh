@@ -88,7 +88,6 @@
   // quarter; returns the completed iterations of all frames
   function automatic longint check_decoded_frames();
     longint iterations = 0;
-    int unsigned extra_app_writes = 0;
     u_dut.u_perf_monitor.finish();
     tb_check(u_dut.u_perf_monitor.interleaved == 0, "issues of two frames interleaved");
     tb_check(u_dut.u_perf_monitor.unknown_writes == 0,
@@ -103,34 +102,16 @@
                          n, u_dut.u_perf_monitor.decoded[n].stream,
                          u_dut.u_perf_monitor.decoded[n].index, committed, per_iteration));
       if (per_iteration != 0) iterations += committed / per_iteration;
-      if (u_dut.u_perf_monitor.decoded[n].app_writes != committed) extra_app_writes++;
-    end
-    if (extra_app_writes != 0) begin
-      tb_info($sformatf("%0d frames have memory writes other than their committed circulants",
-                        extra_app_writes));
     end
     return iterations;
   endfunction
 
-  // without the sequencer's stall class, every idle cycle that is not a
-  // squashed issue is taken as a hazard stall, which bounds the share from
-  // above
   function automatic void check_hazard_share(input string what, input longint hazards,
-                                             input longint idle, input longint window);
-    real share;
-    if (u_dut.u_perf_monitor.hazard_connected) begin
-      share = percent(hazards, window);
-      $display("HAZARD SHARE %s %.2f%% (target at most %.0f%%)", what, share, HAZARD_SHARE_MAX);
-      tb_check(share <= HAZARD_SHARE_MAX,
-               $sformatf("%s: hazard share %.2f%% above %.0f%%", what, share, HAZARD_SHARE_MAX));
-    end else begin
-      share = percent(hazards + idle, window);
-      $display("HAZARD SHARE %s at most %.2f%% (idle cycles, no stall class) (target at most %.0f%%)",
-               what, share, HAZARD_SHARE_MAX);
-      tb_check(share <= HAZARD_SHARE_MAX,
-               $sformatf("%s: idle share %.2f%% above %.0f%% and hazard stalls not told apart",
-                         what, share, HAZARD_SHARE_MAX));
-    end
+                                             input longint window);
+    real share = percent(hazards, window);
+    $display("HAZARD SHARE %s %.2f%% (target at most %.0f%%)", what, share, HAZARD_SHARE_MAX);
+    tb_check(window > 0 && share <= HAZARD_SHARE_MAX,
+             $sformatf("%s: hazard share %.2f%% above %.0f%%", what, share, HAZARD_SHARE_MAX));
   endfunction
 
   // 40 decoder-bound frames back to back: from the first issue to the last
@@ -143,7 +124,11 @@
     longint committed;
     longint squashed;
     longint hazards;
+    longint starved;
+    longint full;
     longint idle;
+    longint first;
+    longint last;
     longint iterations;
     real share;
     run_perf_case(name, 2_500_000, ok);
@@ -151,26 +136,28 @@
     tb_check_eq(64'(frames.size()), 40, "frames in the throughput case");
     iterations = check_decoded_frames();
 
-    window = u_dut.u_perf_monitor.last_commit - u_dut.u_perf_monitor.first_commit + 1;
+    first = u_dut.u_perf_monitor.first_commit;
+    last = u_dut.u_perf_monitor.last_commit;
+    window = last - first + 1;
     committed = u_dut.u_perf_monitor.committed_total;
-    squashed = u_dut.u_perf_monitor.window_count(u_dut.u_perf_monitor.first_commit,
-                                                 u_dut.u_perf_monitor.last_commit, 8'd1) -
-        committed;
-    hazards = u_dut.u_perf_monitor.window_count(u_dut.u_perf_monitor.first_commit,
-                                                u_dut.u_perf_monitor.last_commit, 8'd2);
-    idle = window - committed - squashed - hazards;
+    squashed = u_dut.u_perf_monitor.issues_in(first, last) - committed;
+    hazards = u_dut.u_perf_monitor.hazards_in(first, last);
+    starved = u_dut.u_perf_monitor.starved_in(first, last);
+    full = u_dut.u_perf_monitor.full_in(first, last);
+    idle = window - committed - squashed - hazards - starved - full;
     share = percent(committed, window);
     tb_info($sformatf("throughput %s: %0d frames, %0d iterations (%.1f a frame), window %0d cycles",
                       name, u_dut.u_perf_monitor.decoded.size(), iterations,
                       real'(iterations) / real'(frames.size()), window));
-    tb_info($sformatf("throughput: issued %0d (%.2f%%), squashed %0d (%.2f%%), hazard stalls %0d (%.2f%%), other idle %0d (%.2f%%), %0d squashes",
+    tb_info($sformatf("throughput: issued %0d (%.2f%%), squashed %0d (%.2f%%), hazard stalls %0d (%.2f%%), window empty %0d (%.2f%%), held downstream %0d (%.2f%%), other idle %0d (%.2f%%), %0d squashes",
                       committed, share, squashed, percent(squashed, window), hazards,
-                      percent(hazards, window), idle, percent(idle, window),
+                      percent(hazards, window), starved, percent(starved, window), full,
+                      percent(full, window), idle, percent(idle, window),
                       u_dut.u_perf_monitor.squashes));
     $display("ISSUE SHARE %s %.2f%% (target at least %.0f%%)", name, share, ISSUE_SHARE_MIN);
     tb_check(window > 0 && share >= ISSUE_SHARE_MIN,
              $sformatf("issue share %.2f%% below %.0f%%", share, ISSUE_SHARE_MIN));
-    check_hazard_share(name, hazards, idle, window);
+    check_hazard_share(name, hazards, window);
   endtask
 
   // code names from the comments of the case's register script
@@ -220,8 +207,9 @@
         seen[slot] = 0;
       end
       window[slot] += last - first + 1;
-      stalls[slot] += u_dut.u_perf_monitor.window_count(first, last, 8'd2);
-      idle[slot] += u_dut.u_perf_monitor.window_count(first, last, 8'd3);
+      stalls[slot] += u_dut.u_perf_monitor.hazards_in(first, last);
+      idle[slot] += last - first + 1 - u_dut.u_perf_monitor.issues_in(first, last) -
+          u_dut.u_perf_monitor.hazards_in(first, last);
       issued[slot] += u_dut.u_perf_monitor.decoded[n].committed;
       seen[slot]++;
     end
@@ -229,7 +217,7 @@
     foreach (window[slot]) begin
       $display("%12s %7d %9d %9d %9d %9d", code_name(slot), seen[slot], window[slot],
                issued[slot], stalls[slot], idle[slot]);
-      check_hazard_share(code_name(slot), stalls[slot], idle[slot], window[slot]);
+      check_hazard_share(code_name(slot), stalls[slot], window[slot]);
     end
     tb_check_eq(64'(window.size()), 22, "codes decoded");
   endtask
@@ -318,9 +306,11 @@
     end
     $display("MEMORY FRAME GAP %0d to %0d cycles over %0d back-to-back frames (%0d more waited for a slot)",
              gap_min, gap_max, gaps, held);
-    tb_info($sformatf("stalls outside frames: %0d at the demapper, %0d at the bit deinterleaver; %0d header or table beats held at the bit deinterleaver while a frame was in assembly; %0d cycles of chunk backpressure from the pool",
+    tb_info($sformatf("stalls with no frame in assembly: %0d at the demapper, %0d at the bit deinterleaver",
                       u_dut.u_perf_monitor.cell_stalls_outside,
-                      u_dut.u_perf_monitor.llr_stalls_outside,
+                      u_dut.u_perf_monitor.llr_stalls_outside));
+    tb_info($sformatf("header or table beats of one lane refused while the other lane's frame was in assembly: %0d at the demapper, %0d at the bit deinterleaver; %0d cycles of chunk backpressure from the pool",
+                      u_dut.u_perf_monitor.cell_header_holds,
                       u_dut.u_perf_monitor.llr_header_holds, u_dut.u_perf_monitor.chunk_stalls));
   endtask
 
