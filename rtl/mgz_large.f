@@ -1,4 +1,5 @@
 common/mgz_pkg.sv
+common/mgz_ram_pkg.sv
 bch/mgz_bch_gf_pkg.sv
 cellin/mgz_cellin_pkg.sv
 regs/mgz_regs_pkg.sv

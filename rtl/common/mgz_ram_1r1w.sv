@@ -1,4 +1,6 @@
-module mgz_ram_1r1w #(
+module mgz_ram_1r1w
+  import mgz_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
 `ifdef MGZ_RAM_MACROS
@@ -16,54 +18,6 @@ module mgz_ram_1r1w #(
     input  logic [ADDR_W-1:0] rd_addr,
     output logic [ WIDTH-1:0] rd_data
 );
-
-  localparam int unsigned FLOP_BITS = 4096;
-
-  // one-read one-write register files of the PDK
-  typedef enum int unsigned {
-    REGFILE_32X46,
-    REGFILE_64X64,
-    REGFILE_128X64,
-    REGFILE_KINDS
-  } macro_e;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned footprint;
-  } macro_shape_t;
-
-  // footprint in square microns, placement halo included
-  function automatic macro_shape_t macro_shape(macro_e kind);
-    case (kind)
-      REGFILE_32X46: return '{depth: 32, width: 46, footprint: 210};
-      REGFILE_64X64: return '{depth: 64, width: 64, footprint: 396};
-      default:       return '{depth: 128, width: 64, footprint: 465};
-    endcase
-  endfunction
-
-  // each macro also costs a fixed area for its pins and straps, so fewer and
-  // larger macros win a near tie
-  localparam int unsigned MACRO_OVERHEAD = 50;
-
-  function automatic int unsigned tiling_cost(macro_e kind);
-    macro_shape_t shape;
-    shape = macro_shape(kind);
-    return ((DEPTH + shape.depth - 1) / shape.depth) * ((WIDTH + shape.width - 1) / shape.width) *
-        (shape.footprint + MACRO_OVERHEAD);
-  endfunction
-
-  // the cheapest tiling wins, the first one on a tie
-  function automatic macro_e best_macro();
-    macro_e best;
-    best = REGFILE_32X46;
-    for (int kind = 1; kind < REGFILE_KINDS; kind++) begin
-      if (tiling_cost(macro_e'(kind)) < tiling_cost(best)) begin
-        best = macro_e'(kind);
-      end
-    end
-    return best;
-  endfunction
 
   if (!MACROS || DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
 
@@ -84,7 +38,7 @@ module mgz_ram_1r1w #(
 
   end else begin : g_macros
 
-    localparam macro_e KIND = best_macro();
+    localparam macro_e KIND = best_macro(REGFILE_32X46, REGFILE_128X64, DEPTH, WIDTH);
     localparam int unsigned MACRO_DEPTH = macro_shape(KIND).depth;
     localparam int unsigned MACRO_WIDTH = macro_shape(KIND).width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

@@ -1,4 +1,6 @@
-module mgz_ram_sp #(
+module mgz_ram_sp
+  import mgz_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
 `ifdef MGZ_RAM_MACROS
@@ -16,56 +18,6 @@ module mgz_ram_sp #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  localparam int unsigned FLOP_BITS = 4096;
-
-  // one-port macros of the PDK
-  typedef enum int unsigned {
-    RAM_2048X39,
-    RAM_256X32,
-    RAM_256X64,
-    RAM_256X256,
-    RAM_KINDS
-  } macro_e;
-
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned footprint;
-  } macro_shape_t;
-
-  // footprint in square microns, placement halo included
-  function automatic macro_shape_t macro_shape(macro_e kind);
-    case (kind)
-      RAM_2048X39: return '{depth: 2048, width: 39, footprint: 4151};
-      RAM_256X32:  return '{depth: 256, width: 32, footprint: 569};
-      RAM_256X64:  return '{depth: 256, width: 64, footprint: 953};
-      default:     return '{depth: 256, width: 256, footprint: 3278};
-    endcase
-  endfunction
-
-  // each macro also costs a fixed area for its pins and straps, so fewer and
-  // larger macros win a near tie
-  localparam int unsigned MACRO_OVERHEAD = 50;
-
-  function automatic int unsigned tiling_cost(macro_e kind);
-    macro_shape_t shape;
-    shape = macro_shape(kind);
-    return ((DEPTH + shape.depth - 1) / shape.depth) * ((WIDTH + shape.width - 1) / shape.width) *
-        (shape.footprint + MACRO_OVERHEAD);
-  endfunction
-
-  // the cheapest tiling wins, the first one on a tie
-  function automatic macro_e best_macro();
-    macro_e best;
-    best = RAM_2048X39;
-    for (int kind = 1; kind < RAM_KINDS; kind++) begin
-      if (tiling_cost(macro_e'(kind)) < tiling_cost(best)) begin
-        best = macro_e'(kind);
-      end
-    end
-    return best;
-  endfunction
-
   if (!MACROS || DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
@@ -82,7 +34,7 @@ module mgz_ram_sp #(
 
   end else begin : g_macros
 
-    localparam macro_e KIND = best_macro();
+    localparam macro_e KIND = best_macro(RAM_2048X39, RAM_256X256, DEPTH, WIDTH);
     localparam int unsigned MACRO_DEPTH = macro_shape(KIND).depth;
     localparam int unsigned MACRO_WIDTH = macro_shape(KIND).width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);

@@ -6,6 +6,7 @@ BCH_SLANG ?= $(or $(SLANG),slang)
 
 BCH_RTL := \
   rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/bch/mgz_bch_gf_pkg.sv \
   rtl/bch/mgz_bch_fifo.sv \

@@ -4,6 +4,7 @@ CELLIN_SEED ?= 1
 
 CELLIN_RTL := \
   rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/cellin/mgz_cellin_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_sync.sv \

@@ -1,6 +1,7 @@
 DECODER_DIR := dv/unit/decoder
 DECODER_OUT := $(BUILD)/decoder
 DECODER_RTL := rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/seq/mgz_seq_fetch.sv \
   rtl/seq/mgz_seq.sv \

@@ -3,6 +3,7 @@ INPATH_OUT := build/inpath
 
 INPATH_RTL := \
   rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \

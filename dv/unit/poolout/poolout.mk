@@ -5,6 +5,7 @@ POOLOUT_FRAMES ?= 60
 
 POOLOUT_RTL := \
   rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/common/mgz_ram_sp.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/pool/mgz_pool_alloc.sv \

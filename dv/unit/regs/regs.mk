@@ -1,7 +1,7 @@
 # register block unit bench, run in the large and the small build
 
 REGS_BUILD := $(BUILD)/regs
-REGS_RTL := rtl/common/mgz_pkg.sv rtl/regs/mgz_regs_pkg.sv rtl/common/mgz_ram_sp.sv \
+REGS_RTL := rtl/common/mgz_pkg.sv rtl/common/mgz_ram_pkg.sv rtl/regs/mgz_regs_pkg.sv rtl/common/mgz_ram_sp.sv \
 	rtl/common/mgz_ram_1r1w.sv rtl/regs/mgz_regs_axil.sv rtl/regs/mgz_regs_bank.sv \
 	rtl/regs/mgz_regs_mem.sv rtl/regs/mgz_regs_stream.sv rtl/regs/mgz_regs.sv \
 	rtl/regs/mgz_regs_chk.sv
