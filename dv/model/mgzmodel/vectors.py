@@ -23,6 +23,9 @@ REG_DESC = 0x10000
 STREAM_NOISE = 0x050
 STREAM_ITER = 0x054
 SHADOW_AFTER_RESET = 1
+# code slots and table sets from 32 up are staged: the register script leaves
+# them out, and a testbench loads one into slot (or set) number mod 32
+STAGED = 32
 
 
 def header_words(code, desc_base):
@@ -110,6 +113,12 @@ class Case:
                 stream_spec = self.streams.get(stream, {})
                 lane = frame.LANE_SAT if stream_spec.get("source", "memory") == "satellite" else frame.LANE_MEM
                 data, codeword = encode.random_frame(code, rng, self.bch[slot])
+                if spec.get("invert"):
+                    # every bit sent as its complement
+                    codeword = codeword ^ 1
+                elif spec.get("flip_fraction"):
+                    flips = rng.random(code.n) < spec["flip_fraction"]
+                    codeword = codeword ^ flips.astype(codeword.dtype)
                 if spec.get("bch_errors"):
                     # a valid LDPC codeword around a BCH word with errors at
                     # its first and last positions
@@ -147,6 +156,7 @@ class Case:
                     cap=spec.get("cap", stream_spec.get("cap", 50)),
                     bypass=bool(spec.get("bypass", stream_spec.get("bypass", False))),
                 )
+                item.replay_counts = list(range(*spec["replay"])) if "replay" in spec else []
                 yield item, slot, spec["tables"], data
 
     def run(self, item, slot):
@@ -156,6 +166,8 @@ class Case:
         setup = Writer(path, title)
         base = 0
         for slot, code in sorted(self.slots.items()):
+            if slot >= STAGED:
+                continue
             setup.comment("code slot %d: %s, %d circulants at %d" % (slot, code.name, code.circulants, base))
             for word, value in enumerate(header_words(code, base)):
                 setup.pair(REG_CODE_HDR + 64 * slot + 32 * SHADOW_AFTER_RESET + 4 * word, value)
@@ -164,6 +176,8 @@ class Case:
             setup.pair(REG_CODE_COMMIT, slot)
             base += code.circulants
         for index, ts in sorted(self.tables.items()):
+            if index >= STAGED:
+                continue
             setup.comment("table set %d: %s" % (index, ts.name))
             for word, value in enumerate(ts.words()):
                 setup.pair(REG_TABLES + 256 * (2 * index + SHADOW_AFTER_RESET) + 4 * word, value)
@@ -178,6 +192,15 @@ class Case:
                 setup.pair(REG_STREAM + 0x200 * stream + STREAM_NOISE, spec["noise_scale"])
         setup.close()
 
+    def write_loads(self, outdir, name):
+        """Each code slot's header and descriptors and each table set's words,
+        for a testbench that loads them while frames flow."""
+        for slot, code in sorted(self.slots.items()):
+            title = "%s code slot %d: %s, header words with DESC_BASE 0, then descriptors" % (name, slot, code.name)
+            write_words(os.path.join(outdir, "code_%d.txt" % slot), title, header_words(code, 0) + list(code.descriptor_words()))
+        for index, ts in sorted(self.tables.items()):
+            write_words(os.path.join(outdir, "tables_%d.txt" % index), "%s table set %d: %s" % (name, index, ts.name), ts.words())
+
 
 def write_words(path, title, values, width=8):
     writer = Writer(path, title)
@@ -189,6 +212,7 @@ def generate(case, outdir, name="case"):
     os.makedirs(outdir, exist_ok=True)
     built = Case(case)
     built.write_registers(os.path.join(outdir, "regs.txt"), "%s register writes, address and data" % name)
+    built.write_loads(outdir, name)
     frames_out = Writer(os.path.join(outdir, "frames.txt"), "%s frame list" % name)
     frames_out.comment("stream lane index modcod code_slot table_set noise_scale cells")
     summary = []
@@ -205,6 +229,12 @@ def generate(case, outdir, name="case"):
         title = "%s frame %d, stream %d index %d" % (name, number, item.stream, item.index)
         write_words(os.path.join(outdir, "cells_%d.txt" % number), title + ", cell words", item.cells)
         write_words(os.path.join(outdir, "expect_%d.txt" % number), title + ", expected record words", record)
+        for count in item.replay_counts:
+            # the record if the budget stops the frame after count iterations
+            item.budget = count
+            cut = frame.record_words(item, built.run(item, slot))
+            item.budget = None
+            write_words(os.path.join(outdir, "expect_%d_at_%d.txt" % (number, count)), title + ", record when cut after %d iterations" % count, cut)
         # a frame that ends with an error code has no LLRs or hard decisions
         llr = np.zeros(0, dtype=np.int64) if outcome.llr is None else outcome.llr.astype(np.int64)
         write_words(

@@ -91,7 +91,7 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | `tables` | table set to `modulation` (qpsk, 8psk, 16apsk, 32apsk, 16qam ... 4096qam), `style` (sequential, s2, t2), `length` (normal, short), `esn0_db` (sets the output shift) or `shift`, and `name` |
 | `modcods` | MODCOD to `[code slot, table set]` |
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
-| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale` and `bch_errors` |
+| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented) and `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
 
 ## Assumed starting state
@@ -101,6 +101,15 @@ slot and table set has bank 0 active. It writes bank 1 (the shadow bank) and
 then commits, so bank 1 is active afterwards. It does not write the global
 CTRL, the stream CTRL or the ring registers, because they depend on the
 testbench's memory map.
+
+## Staged code slots and table sets
+
+Code slots and table sets numbered 32 and up are staged: the register script
+leaves them out, and a testbench loads one into code slot (table set) number
+mod 32 while frames flow. A frame that names one uses it as its code or
+table set, and `frames.txt` gives the staged number, so the testbench knows
+what to load. A MODCOD map entry that names a staged slot or set is written
+with the number mod 32.
 
 ## Files of a case folder
 
@@ -112,6 +121,9 @@ testbench's memory map.
 | `expect_<n>.txt` | expected record of frame `n`: the four status words, then the payload words |
 | `llr_<n>.txt` | channel LLRs of frame `n` in quasi-cyclic order, one a line, two hex digits (6-bit value sign-extended to 8 bits) |
 | `hard_<n>.txt` | decoder hard decisions of frame `n` before BCH, 32 a word, bit `m` of word `w` is codeword bit `32w + m` |
+| `code_<s>.txt` | code slot `s`: the eight header words with DESC_BASE 0, then its descriptors, for a testbench that loads the slot itself |
+| `tables_<t>.txt` | the 64 words of table set `t` |
+| `expect_<n>_at_<i>.txt` | for a frame with `replay`, the record when the budget stops it after `i` iterations |
 | `summary.txt` | one line a frame: code, table set, noise scale, iterations, stop reason, BCH result, error code and payload bit errors against the sent data (-1 when the frame did not converge, failed BCH or has an error code), then the totals |
 
 `regs.txt` holds, for each code slot used, the eight header words, the
