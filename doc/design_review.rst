@@ -50,8 +50,8 @@ covering test marked *planned* does not exist yet and is listed in
      - Writes to an active bank, a bank with frames in flight, or a descriptor
        inside such a bank's range are refused with SLVERR and counted.
        In-flight counts are readable.
-     - ``test-top regs_refuse`` and ``refuse_inflight``; planned: shadow-bank
-       rewrite during an alternating stream
+     - ``test-top regs_refuse``, ``refuse_inflight`` and ``modes_alternate``
+       (fails, see :doc:`known_issues`)
    * - R-04
      - Strict global output order and a flush that waits made the engine hang:
        one full output ring blocks every stream, the pool fills and flush
@@ -69,7 +69,7 @@ covering test marked *planned* does not exist yet and is listed in
      - requirement missed
      - Thirty-two code slots and 32 separate table sets, each with two banks.
        The MODCOD map and the memory descriptor name one of each.
-     - planned: more (code, modulation) pairs than code slots
+     - ``test-top modes_pairs``
    * - R-06
      - A core reset in mid-traffic left AXI bursts and responses outstanding,
        whose stale responses then reached the reset engine, and an AXI4-Lite
@@ -87,8 +87,8 @@ covering test marked *planned* does not exist yet and is listed in
      - requirement missed
      - Groups are stored in natural lane order; a parity tile is Q groups by
        24 lanes, sized from QPSK 1/4 and 8PSK 3/5 normal.
-     - ``test-inpath`` full-rate runs with parity reordering; planned: the
-       ``s2_tiles`` case at the top level
+     - ``test-inpath`` full-rate runs with parity reordering and
+       ``test-top modes_s2_tiles`` (fails, see :doc:`known_issues`)
    * - R-08
      - In-order issue stalled every circulant behind a conflicting one.
      - requirement missed
@@ -163,7 +163,7 @@ covering test marked *planned* does not exist yet and is listed in
      - The quota counts normal slots occupied (a slot holding any short frame
        of the stream counts once), at most ``SLOTS - 1``, and short frames
        fill partly used slots first.
-     - ``test-poolout`` case short_quota
+     - ``test-poolout`` case short_quota and ``test-top modes_subslots``
    * - R-17
      - With A, B, B' (repeat of B) and C in the issue window, a hazard on A
        clearing one cycle after B issued let A slip between B and B', so B'

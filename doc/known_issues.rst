@@ -9,8 +9,16 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. Two reach checks of ``make
-formal``, which is not part of CI, fail:
+Two top-level tests of ``make test`` fail:
+
+- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
+  (two parity columns, Q = 72) that another memory frame follows closely
+  never leaves the pool, and no later frame comes out; alone it decodes
+  correctly. Both builds.
+- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
+  normal rate-3/5 frame, which a short frame follows. Both builds.
+
+Two reach checks of ``make formal``, which is not part of CI, fail:
 
 - ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
   reach a frame that waits on the previous frame's write, so the hazard
@@ -114,9 +122,6 @@ Features not built yet
   ``make coverage`` does not exist yet;
   ``make pnr``, the equivalence check of routed netlists and the gate-level
   test have not been run.
-- The galois parity check of converged frames runs on the model's frames and
-  in the decoder bench, not on the records that the top-level testbench dumps,
-  which carry only the corrected data bits.
 - The memory lane admits the next frame only when its cell reader is idle,
   which leaves about 72 cycles between memory frames for the header and
   table words.
@@ -131,7 +136,5 @@ Features not built yet
 - The top-level throughput test (``top_throughput``, 40 decoder-bound frames
   on eight streams) exists as a model case but has no testbench run yet.
 - Covering tests of the design review still planned: a formal proof of no
-  read with a write in flight across a frame switch (R-01), a shadow-bank
-  rewrite during a stream that alternates codes (R-03), more (code,
-  modulation) pairs than code slots (R-05), and the ``s2_tiles`` and
-  ``top_throughput`` cases at the top level (R-07, R-09).
+  read with a write in flight across a frame switch (R-01) and the
+  ``top_throughput`` case at the top level (R-09).
