@@ -2,6 +2,12 @@
 
   localparam longint unsigned MODES_FRAME_CYCLES = 200_000;
 
+  // a whole case gets a fixed start plus a share a frame, far above what
+  // the frames of these cases take
+  function automatic longint unsigned case_cycles();
+    return MODES_FRAME_CYCLES + 60_000 * longint'(frames.size());
+  endfunction
+
   // descriptors of codes loaded while frames flow sit above the cases' own
   localparam int unsigned RELOAD_BASE = 12288;
   localparam int unsigned RELOAD_REGION = 1024;
@@ -56,7 +62,8 @@
     u_axil.reg_poll(inflight_reg, 0, 32'h3F, 8000, ok);
     if (!ok) begin
       u_axil.reg_read(inflight_reg, count, resp);
-      tb_error($sformatf("in-flight count at 0x%05h stays at %0d", inflight_reg, count));
+      tb_error($sformatf("in-flight count at 0x%05h stays at %0d (response %0d)", inflight_reg,
+                         count, resp));
       report_state();
     end
   endtask
@@ -176,7 +183,7 @@
   task automatic collector(input longint unsigned max_cycles, output bit ok);
     longint unsigned start = core_cycles;
     ok = 1'b0;
-    while (core_cycles - start < max_cycles) begin
+    while (collecting && core_cycles - start < max_cycles) begin
       for (int unsigned s = 0; s < STREAMS; s++) if (out_size[s] != 0) drain_stream(s, 1'b1);
       if (offers_done && u_score.outstanding_total() == 0) begin
         ok = 1'b1;
@@ -200,7 +207,7 @@
     logic [1:0] resp;
     u_axil.reg_read(REG_STATUS, data[0], resp);
     u_axil.reg_read(REG_ERR_CAUSE, data[1], resp);
-    tb_info($sformatf("STATUS 0x%08h ERR_CAUSE 0x%08h", data[0], data[1]));
+    tb_info($sformatf("STATUS 0x%08h ERR_CAUSE 0x%08h (response %0d)", data[0], data[1], resp));
     for (int unsigned s = 0; s < STREAMS; s++) begin
       if (frames_of(s) == 0) continue;
       u_axil.reg_read(stream_reg(s, SC_FRAMES_IN), data[0], resp);
@@ -260,13 +267,15 @@
     collecting = 1'b1;
     offers_done = 1'b0;
     fork
-      collector(MODES_FRAME_CYCLES * frames.size(), ok);
+      collector(case_cycles(), ok);
       begin
         fork
           offer_lane_loading(0, ok_memory);
           offer_lane_loading(1, ok_sat);
         join
         offers_done = 1'b1;
+        // a failed offer ends the collection, since its records never come
+        if (!ok_memory || !ok_sat) collecting = 1'b0;
       end
     join
     if (!ok_memory || !ok_sat || !ok) return;
@@ -290,7 +299,7 @@
     offers_done = 1'b0;
     ok_post = 1'b1;
     fork
-      collector(MODES_FRAME_CYCLES * frames.size(), ok);
+      collector(case_cycles(), ok);
       begin
         foreach (frames[n]) begin
           if (needs_load(n)) begin
@@ -305,6 +314,7 @@
           if (!ok_post) break;
         end
         offers_done = 1'b1;
+        if (!ok_post) collecting = 1'b0;
       end
     join
     if (!ok_post || !ok) return;
@@ -371,7 +381,7 @@
     // a ring of 16 records lets the stalled stream go on
     u_axil.reg_write(stream_reg(0, SC_OUT_SIZE), 16);
     out_size[0] = 16;
-    collect_all(MODES_FRAME_CYCLES * frames.size(), ok);
+    collect_all(case_cycles(), ok);
     if (!ok) return;
     close_case(1'b1);
   endtask
