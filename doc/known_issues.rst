@@ -31,24 +31,25 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). One is equivalent and
-waived; each other one is a gap in its bench that needs a new test.
+by the bench named in their row (``make mutants``). Three are proved
+equivalent to the design, one is waived as equivalent, and each other one is
+a gap in its bench that needs a new test.
 
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
-- ``mutant M02``: the stream-field check ``>= STREAMS`` becomes ``> STREAMS``,
-  which differs only in the small build, and the cell input bench runs the
-  large build alone.
-- ``mutant M07``: the cell-gap counter is no longer cleared between frames;
-  no test has two gaps in consecutive frames that add up past the timeout.
-- ``mutant M19``: the reset value of the satellite lane's loss marker is
-  inverted, and no test sees a difference after a reset.
-- ``mutant M12``: the BCH read-port arbiter stops alternating; the bench
-  checks results, not the order of the two readers' turns.
-- ``mutant M21``: the reset value of the BCH syndrome skip flag is inverted,
-  and no test sees a difference after a reset.
-- ``mutant M26``: the reset value of the Chien search's fail flag is
-  inverted, and no test sees a difference after a reset.
+- ``mutant M07``: equivalent, proved unbounded by ``make mutants-equiv``.
+  The gap counter is also cleared whenever a cell waits at the FIFO head, and
+  a frame enters assembly only with its frame-start cell at the head, so the
+  counter is zero at every frame's first cell either way.
+- ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
+  The lane writes its loss marker flag in the cycle it leaves the idle state,
+  before any state reads it, so its reset value is never observed.
+- ``mutant M21``: equivalent, not proved yet. The syndrome skip flag is read
+  only while the syndrome stage holds a frame, and accepting a frame writes
+  it, so its reset value never reaches an output.
+- ``mutant M26``: equivalent, not proved yet. The search's fail flag is read
+  only with its done pulse, and the cycle that raises done also writes the
+  flag, so its reset value never reaches an output.
 - ``mutant M15``: the column-row setup-busy term becomes an and; the bench
   never has a cell arrive during the column setup.
 - ``mutant M17``: the reset value of the decoder's convergence accumulator is
@@ -61,11 +62,6 @@ Weaknesses found by probes
 
 These do not fail a test today.
 
-- The pool and output bench fails in the project's simulator when the pool
-  starts from a random state (first-touch reads return other LLRs), while it
-  passes from Verilator's random start state and from the simulator's own.
-  The cause is not found; ``sim-poolout`` therefore starts from the
-  simulator's own state.
 - At a frame start the decoder's issue window holds only the descriptors
   fetched so far, because the fetch runs at the issue rate, so a hazard on
   the oldest entry in the first iteration can cost a cycle that a full window
@@ -85,12 +81,10 @@ These do not fail a test today.
   is read, its column-row slot-full stall and the four-cycle hold of a lane's
   next header are never triggered by its bench. A column-row column whose two
   run ends fall in consecutive rows may stall the input for a cycle.
-- The BCH decoder's check of a Berlekamp-Massey length above ``t`` cannot be
-  told apart by a test, because such frames also fail the root count, and a
-  locator whose degree is below its length cannot come from a received word.
-- A second satellite frame start lost while the cell FIFO is still full,
-  before the first loss marker fits, is not counted.
-- The cell input bench simulates the large build's parameters only.
+- At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
+  told apart from a failed root count, so the length check is tested on the
+  Berlekamp-Massey stage alone, with syndrome sets drawn directly
+  (``tb_bch_bm`` in ``make test-bch``).
 - Interrupt coalescing is tested at the top level with a count of 1 only, and
   pause, flush and bypass have no top-level test.
 
@@ -111,6 +105,12 @@ Missed targets
   the decoder alone with an ideal pool (``make test-decoder-issue``,
   ``make test-decoder-hazard``), not yet at the top level with 40 frames of
   the ``top_throughput`` case.
+- Input rate: back-to-back memory frames reach the demapper without an idle
+  cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
+  header and 64 table words still travel in the cell stream, so 65 cycles
+  between frames carry no cell (1.2% of a normal 4096-QAM frame, 4.6% of a
+  short one). Sending them on a side port into a second table register set
+  needs the bit deinterleaver to hold a second set too.
 - Accuracy: the 0.3 dB bound is measured on the reference model
   (``make accuracy``), which the decoder matches bit for bit on every tested
   frame, and not on RTL simulations of 500 frames a point.
@@ -122,9 +122,6 @@ Features not built yet
   ``make coverage`` does not exist yet;
   ``make pnr``, the equivalence check of routed netlists and the gate-level
   test have not been run.
-- The memory lane admits the next frame only when its cell reader is idle,
-  which leaves about 72 cycles between memory frames for the header and
-  table words.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its parity tiles, accumulators and boundary
