@@ -16,3 +16,6 @@ include tools/synth.mk
 # top-level tests in the project's simulator, from the same sources
 TOP_SIM_RUN = $(POPPY) sim --top tb --timescale 1ps/1ps --two-state=random:1 --two-state-module mgz_top
 TOP_SIM_SEED = --seed 
+# a later random-state option overrides the one above, so a test can start
+# the design from a state of its own seed
+TOP_SIM_STATE_SEED = --two-state=random:
