@@ -10,7 +10,7 @@ import sys
 
 import numpy as np
 
-from . import bitdi, channel, codes, demap, encode, frame, ldpc
+from . import bitdi, channel, codes, demap, encode, frame, ldpc, randomcase
 
 
 REG_CODE_COMMIT = 0x020
@@ -57,7 +57,7 @@ class Writer:
 
 def load_case(path):
     with open(path) as handle:
-        return json.load(handle)
+        return randomcase.expand(json.load(handle))
 
 
 def make_code(spec):

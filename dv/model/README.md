@@ -17,6 +17,7 @@ and galois 0.4.11 (dv/requirements.txt).
 | `channel` | Gaussian noise on the constellation and cell words |
 | `frame` | one frame from cell words to the output record |
 | `vectors`, `replay` | vector files for the testbenches (see VECTORS.md) |
+| `randomcase` | frames drawn from a case's own seed for the random top-level mixes |
 | `table`, `accuracy` | the code table and the accuracy measurement |
 
 | target | what it runs |

@@ -93,6 +93,7 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
 | `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale` and `bch_errors` |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
+| `random_frames` | optional: `count` frames appended to `frames`, each with a stream drawn from `streams` and a mode (`code`, `tables`, `modcod`, `esn0_db`) drawn from `modes`, with up to `esn0_spread_db` added to its Es/N0, from its own `seed` (module `randomcase`) |
 
 ## Assumed starting state
 
