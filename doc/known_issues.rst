@@ -9,8 +9,16 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. Two reach checks of ``make
-formal``, which is not part of CI, fail:
+One top-level test of ``make test`` fails:
+
+- ``test-top sat_overflow_loss``: with the core clock stopped while the
+  satellite port sends, the cells and the two frame starts lost past the
+  FIFO are not counted as OVERFLOW and spend no index; the first frame is
+  counted as EARLY_START at the next frame start. Stopping the core clock is
+  the only way the ports can fill the FIFO, and the specification does not
+  say whether the port must account for losses then.
+
+Two reach checks of ``make formal``, which is not part of CI, fail:
 
 - ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
   reach a frame that waits on the previous frame's write, so the hazard
@@ -83,8 +91,6 @@ These do not fail a test today.
 - A second satellite frame start lost while the cell FIFO is still full,
   before the first loss marker fits, is not counted.
 - The cell input bench simulates the large build's parameters only.
-- Interrupt coalescing is tested at the top level with a count of 1 only, and
-  pause, flush and bypass have no top-level test.
 
 Missed targets
 --------------

@@ -12,6 +12,10 @@ mkdir -p "$log_dir"
 : "${TB_SEED_OPTION:=+verilator+seed+}"
 : "${TB_EXTRA:=}"
 : "${TB_TIMEOUT:=1800}"
+# tests named in TB_STATE_TESTS also get TB_STATE_OPTION with their seed, so
+# each starts the design from a random state of its own
+: "${TB_STATE_OPTION:=}"
+: "${TB_STATE_TESTS:=}"
 
 passed=0
 failed=0
@@ -30,9 +34,13 @@ for test in "$@"; do
   # a fixed seed for each test, taken from its name
   seed=$(( $(printf '%s' "$test" | cksum | cut -d' ' -f1) % 100000 + 1 ))
   log="$log_dir/$test.log"
+  state=""
+  if [ -n "$TB_STATE_OPTION" ] && [[ " $TB_STATE_TESTS " == *" $test "* ]]; then
+    state="${TB_STATE_OPTION}${seed}"
+  fi
   # shellcheck disable=SC2086
   timeout "$TB_TIMEOUT" $TB_RUN +TEST="$test" +VECTORS="$TB_VECTORS" \
-    ${TB_SEED_OPTION}${seed} $TB_EXTRA >"$log" 2>&1
+    ${TB_SEED_OPTION}${seed} $state $TB_EXTRA >"$log" 2>&1
   rc=$?
   reason=""
   # an assertion or simulator error fails the test even if the simulator

@@ -66,13 +66,14 @@ TB_VERILATOR_RUN = $(TB_OBJ)/Vtb +verilator+rand+reset+2 +DUMP_DIR=$(TB_DIR)/log
 TB_SIM_RUN = $(TOP_SIM_RUN) $(call tb_files,$(TB_CONFIG)) +DUMP_DIR=$(TB_DIR)/sim-logs-$(TB_CONFIG)
 
 tb_run = TB_RUN="$(1)" TB_SEED_OPTION="$(2)" TB_VECTORS=$(TB_VECTORS) \
-	TB_TIMEOUT=$(TB_TIMEOUT) dv/tb/run_top.sh $(3)
+	TB_TIMEOUT=$(TB_TIMEOUT) TB_STATE_OPTION="$(4)" TB_STATE_TESTS="$(TOP_STATE_TESTS)" \
+	dv/tb/run_top.sh $(3)
 
 # the project's simulator compiles the design in seconds where Verilator
 # takes many minutes, so the default runs use it when the tool settings
 # name it (decided when the recipe runs, since those settings are read after
 # this file); test-top-verilator stays for coverage
-TB_DEFAULT_RUN = $(if $(TOP_SIM_RUN),$(call tb_run,$(TB_SIM_RUN),$(TOP_SIM_SEED),$(TB_DIR)/sim-logs-$(TB_CONFIG)),$(call tb_run,$(TB_VERILATOR_RUN),+verilator+seed+,$(TB_DIR)/logs-$(TB_CONFIG)))
+TB_DEFAULT_RUN = $(if $(TOP_SIM_RUN),$(call tb_run,$(TB_SIM_RUN),$(TOP_SIM_SEED),$(TB_DIR)/sim-logs-$(TB_CONFIG),$(TOP_SIM_STATE_SEED)),$(call tb_run,$(TB_VERILATOR_RUN),+verilator+seed+,$(TB_DIR)/logs-$(TB_CONFIG)))
 
 test-top:
 	@$(MAKE) --no-print-directory $(if $(TOP_SIM_RUN),test-top-sim,test-top-verilator)
@@ -83,7 +84,7 @@ test-top-verilator: tb-vectors
 	@$(call tb_run,$(TB_VERILATOR_RUN),+verilator+seed+,$(TB_DIR)/logs-$(TB_CONFIG)) $(TOP_TESTS)
 
 test-top-sim: tb-vectors
-	@$(call tb_run,$(TB_SIM_RUN),$(TOP_SIM_SEED),$(TB_DIR)/sim-logs-$(TB_CONFIG)) $(TOP_TESTS)
+	@$(call tb_run,$(TB_SIM_RUN),$(TOP_SIM_SEED),$(TB_DIR)/sim-logs-$(TB_CONFIG),$(TOP_SIM_STATE_SEED)) $(TOP_TESTS)
 
 test-top-large:
 	@$(MAKE) --no-print-directory test-top TB_CONFIG=large

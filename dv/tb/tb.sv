@@ -21,7 +21,10 @@ module tb #(
   logic rst_n = 1'b1;
   logic sat_rst_n = 1'b1;
 
-  always #(CORE_HALF_PS) clk = ~clk;
+  // a test may stop the core clock (held low) while the satellite clock runs
+  bit core_clock_held = 1'b0;
+
+  always #(CORE_HALF_PS) clk = core_clock_held ? 1'b0 : ~clk;
 
   initial begin
     #(SAT_HALF_PS / 3);

@@ -126,6 +126,8 @@ module tb_axi_mem #(
   int unsigned uninitialized_reads = 0;
   int unsigned dropped_by_reset = 0;
   int unsigned protocol_errors = 0;
+  // time of the latest write response handshake
+  time last_b_time = 0;
 
   // previous cycle, for the stability rule
   logic ar_pending;
@@ -465,7 +467,10 @@ module tb_axi_mem #(
       wready <= chance(w_ready_pct);
 
       // write responses, in order
-      if (bvalid && bready) void'(b_queue.pop_front());
+      if (bvalid && bready) begin
+        void'(b_queue.pop_front());
+        last_b_time = $time;
+      end
       if (!bvalid || bready) begin
         if (b_queue.size() != 0 && b_queue[0].ready_cycle <= cycle && chance(b_valid_pct)) begin
           bvalid <= 1'b1;

@@ -10,6 +10,9 @@ module tb_irq_watch #(
 
   int unsigned stream_rises[STREAMS];
   int unsigned error_rises = 0;
+  // time of the latest rising edge of each interrupt
+  time stream_rise_time[STREAMS];
+  time error_rise_time = 0;
   int unsigned unknown_samples = 0;
   logic [STREAMS-1:0] stream_prev = '0;
   logic error_prev = 1'b0;
@@ -32,9 +35,15 @@ module tb_irq_watch #(
         if (unknown_samples == 1) tb_error("interrupt output unknown out of reset");
       end
       for (int unsigned s = 0; s < STREAMS; s++) begin
-        if (irq_stream[s] === 1'b1 && stream_prev[s] !== 1'b1) stream_rises[s]++;
+        if (irq_stream[s] === 1'b1 && stream_prev[s] !== 1'b1) begin
+          stream_rises[s]++;
+          stream_rise_time[s] = $time;
+        end
       end
-      if (irq_error === 1'b1 && error_prev !== 1'b1) error_rises++;
+      if (irq_error === 1'b1 && error_prev !== 1'b1) begin
+        error_rises++;
+        error_rise_time = $time;
+      end
     end
     stream_prev <= irq_stream;
     error_prev <= irq_error;

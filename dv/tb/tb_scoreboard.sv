@@ -14,6 +14,11 @@ module tb_scoreboard #(
   int unsigned records_failed = 0;
   int unsigned records_unexpected = 0;
 
+  // records that may be discarded (flush, satellite drop); a missing one is
+  // skipped when a later record of its stream arrives
+  bit optional[int unsigned];
+  int unsigned optional_skipped[STREAMS];
+
   int dump_fd = 0;
 
   function automatic int unsigned key(int unsigned stream, int unsigned index);
@@ -22,7 +27,9 @@ module tb_scoreboard #(
 
   function automatic void reset_expectations();
     expected.delete();
+    optional.delete();
     foreach (expected_order[s]) expected_order[s].delete();
+    foreach (optional_skipped[s]) optional_skipped[s] = 0;
   endfunction
 
   // one 32-bit hex word a line, # lines skipped
@@ -109,13 +116,36 @@ module tb_scoreboard #(
     expected_order[stream].push_back(index & 'hFFFF);
   endfunction
 
+  function automatic void expect_optional(int unsigned stream, int unsigned index);
+    expected_order[stream].push_back(index & 'hFFFF);
+    optional[key(stream, index)] = 1'b1;
+  endfunction
+
+  function automatic bit is_optional(int unsigned stream, int unsigned index);
+    return optional.exists(key(stream, index));
+  endfunction
+
+  // optional records still due at the end were discarded
+  function automatic void close_optional(int unsigned stream);
+    while (expected_order[stream].size() != 0 &&
+           is_optional(stream, expected_order[stream][$])) begin
+      void'(expected_order[stream].pop_back());
+      optional_skipped[stream]++;
+    end
+  endfunction
+
+  // records still due, optional ones not counted
   function automatic int unsigned outstanding(int unsigned stream);
-    return expected_order[stream].size();
+    int unsigned count = 0;
+    for (int unsigned n = 0; n < expected_order[stream].size(); n++) begin
+      if (!is_optional(stream, expected_order[stream][n])) count++;
+    end
+    return count;
   endfunction
 
   function automatic int unsigned outstanding_total();
     int unsigned total = 0;
-    foreach (expected_order[s]) total += expected_order[s].size();
+    foreach (expected_order[s]) total += outstanding(s);
     return total;
   endfunction
 
@@ -158,6 +188,11 @@ module tb_scoreboard #(
       return;
     end
     expected_index = expected_order[stream].pop_front();
+    while (index != expected_index && is_optional(stream, expected_index) &&
+           expected_order[stream].size() != 0) begin
+      optional_skipped[stream]++;
+      expected_index = expected_order[stream].pop_front();
+    end
     if (index != expected_index) begin
       records_failed++;
       tb_error($sformatf("stream %0d: record index %0d where %0d was due (lost, duplicated or out of order)",

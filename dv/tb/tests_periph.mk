@@ -1,2 +1,17 @@
 # top-level tests of tb_tests_periph.svh
-TOP_TESTS +=
+TOP_TESTS += \
+	pause_flush \
+	bypass \
+	readback \
+	irq_coalesce \
+	stats \
+	error_irq \
+	random_a \
+	random_b \
+	random_c \
+	powerup_a \
+	powerup_b \
+	powerup_c \
+	sat_overflow_loss
+# these start the design from a random state drawn from their own seed
+TOP_STATE_TESTS += powerup_a powerup_b powerup_c

@@ -32,6 +32,11 @@ Every case in that folder is generated. The ones written with the model are:
 | `table_error` | stream 0 (memory), 16APSK short 1/2 and 8PSK normal 1/2 in DVB-S2 style, which the bit deinterleaver does not serve, then one 8PSK short 3/5 frame | ERROR TABLE, ERROR TABLE, converges |
 
 The `top_*` cases were added for the top-level testbench in the same format.
+Among them, `top_periph_*` serve the pause, flush, bypass, readback, statistics
+and error tests (`top_periph_flush` has one frame that runs to its cap of 40
+and `top_periph_stats` two that stop at their cap of 30 with a BCH failure),
+and `top_random_<seed>_<build>` hold 50 frames each drawn by `random_frames`
+over every stream of the small (2) or large (8) build.
 `summary.txt` of each generated folder gives the model's iterations, stop
 reason, BCH result and error code of every frame, then the totals (see
 below).
