@@ -510,7 +510,7 @@
     tb_info($sformatf("PENDING rose %0d cycles after the last write response", delay));
     // the completion follows the last write response by a few cycles, so
     // the rise is judged against that response with a margin above it
-    tb_check(delay >= TIMEOUT + 1 && delay <= TIMEOUT + 2 + 8,
+    tb_check(delay >= TIMEOUT + 1 && delay <= TIMEOUT + 2 + 4,
              $sformatf("PENDING rose %0d cycles after the completion, timeout %0d", delay, TIMEOUT));
     u_axil.reg_check(stream_reg(1, SC_IRQ_STATUS), 1);
     u_axil.reg_write(stream_reg(1, SC_IRQ_STATUS), 1);
