@@ -9,7 +9,7 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-Two top-level tests of ``make test`` fail:
+These top-level tests of ``make test`` fail:
 
 - ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
   (two parity columns, Q = 72) that another memory frame follows closely
@@ -17,6 +17,12 @@ Two top-level tests of ``make test`` fail:
   correctly. Both builds.
 - ``test-top modes_alternate``: the same hang at the stream's second 8PSK
   normal rate-3/5 frame, which a short frame follows. Both builds.
+- ``test-top sat_overflow_loss``: with the core clock stopped while the
+  satellite port sends, the cells and the two frame starts lost past the
+  FIFO are not counted as OVERFLOW and spend no index; the first frame is
+  counted as EARLY_START at the next frame start. Stopping the core clock is
+  the only way the ports can fill the FIFO, and the specification does not
+  say whether the port must account for losses then.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:
 
@@ -85,8 +91,6 @@ These do not fail a test today.
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
   (``tb_bch_bm`` in ``make test-bch``).
-- Interrupt coalescing is tested at the top level with a count of 1 only, and
-  pause, flush and bypass have no top-level test.
 
 Missed targets
 --------------
