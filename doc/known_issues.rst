@@ -23,6 +23,19 @@ These top-level tests of ``make test`` fail:
   counted as EARLY_START at the next frame start. Stopping the core clock is
   the only way the ports can fill the FIFO, and the specification does not
   say whether the port must account for losses then.
+- ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
+  3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
+  deinterleaver, so the case stops after its third frame. The memory lane
+  also leaves 77 cycles between back-to-back frames, 12 of them idle, where
+  the specification allows only the 65 header and table words. The three
+  frames that reached the demapper were taken without a stall.
+- ``test-top input_rate``: with both lanes at once the demapper takes every
+  cell without a stall, but in the large build the bit deinterleaver refuses
+  satellite-lane LLR beats for 1 or 2 cycles inside four of the nine
+  satellite frames (8PSK 3/5 and 16APSK 3/4 in DVB-S2 style, 16-QAM and
+  64-QAM), which the demapper's queue absorbs, and the memory lane leaves 2
+  to 12 idle cycles between back-to-back frames besides the 65 header and
+  table words.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:
 
@@ -105,10 +118,6 @@ Missed targets
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
   and seven units miss on the ideal-clock figure of their netlist
   (``make synth-<unit>``). No layout has been run.
-- Throughput: the 92% issue share and the 8% hazard share are measured on
-  the decoder alone with an ideal pool (``make test-decoder-issue``,
-  ``make test-decoder-hazard``), not yet at the top level with 40 frames of
-  the ``top_throughput`` case.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -134,8 +143,5 @@ Features not built yet
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and
   that such a read returns the old word.
-- The top-level throughput test (``top_throughput``, 40 decoder-bound frames
-  on eight streams) exists as a model case but has no testbench run yet.
 - Covering tests of the design review still planned: a formal proof of no
-  read with a write in flight across a frame switch (R-01) and the
-  ``top_throughput`` case at the top level (R-09).
+  read with a write in flight across a frame switch (R-01).
