@@ -1,23 +1,41 @@
 [tasks]
-check
+grant
+decode
+bch
+out
 reach
 
 [options]
-check: mode bmc
+grant: mode bmc
+grant: depth 14
+decode: mode bmc
+decode: depth 12
+bch: mode bmc
+bch: depth 12
+out: mode bmc
+out: depth 12
 reach: mode cover
-depth 10
-timeout 300
+reach: depth 16
+timeout 900
 
 [engines]
-smtbmc yices
+~reach: abc bmc3
+reach: smtbmc yices
 
 [script]
-read_slang --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_formal.sv
+read_slang --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
 prep -top mgz_pool_formal
+# each proof keeps its own assertions, so the solver sees a smaller cone
+grant: delete */u_chk.a_decode_* */u_chk.a_bch_* */u_chk.a_out_*
+decode: delete */u_chk.a_alloc_* */u_chk.a_grant_* */u_chk.a_bch_* */u_chk.a_out_*
+bch: delete */u_chk.a_alloc_* */u_chk.a_grant_* */u_chk.a_decode_* */u_chk.a_out_*
+out: delete */u_chk.a_alloc_* */u_chk.a_grant_* */u_chk.a_decode_* */u_chk.a_bch_*
 
 [files]
 ../../../rtl/common/mgz_pkg.sv
 ../../../rtl/pool/mgz_pool_alloc.sv
 ../../../rtl/pool/mgz_pool.sv
 mgz_pool_store_stub.sv
+mgz_pool_order_pkg.sv
+mgz_pool_order_chk.sv
 mgz_pool_formal.sv

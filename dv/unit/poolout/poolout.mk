@@ -14,7 +14,8 @@ POOLOUT_RTL := \
   rtl/out/mgz_out_pack.sv \
   rtl/out/mgz_out.sv
 
-POOLOUT_TB := rtl/pool/mgz_pool_chk.sv rtl/out/mgz_out_chk.sv $(POOLOUT_DIR)/tb_poolout.sv
+POOLOUT_TB := rtl/pool/mgz_pool_chk.sv rtl/out/mgz_out_chk.sv dv/formal/pool/mgz_pool_order_pkg.sv \
+  dv/formal/pool/mgz_pool_order_chk.sv dv/formal/pool/mgz_pool_order_bind.sv $(POOLOUT_DIR)/tb_poolout.sv
 POOLOUT_INC := $(wildcard $(POOLOUT_DIR)/*.svh)
 
 # bench style warnings are not design lint findings; the design is linted by make lint
@@ -25,13 +26,13 @@ POOLOUT_VFLAGS := --binary -j 4 --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 $(POOLOUT_BUILD)/%/Vtb_poolout: $(POOLOUT_RTL) $(POOLOUT_TB) $(POOLOUT_INC)
 	mkdir -p $(POOLOUT_BUILD)/$*
-	verilator $(POOLOUT_VFLAGS) $(SIM_RAM_FLAGS) \
+	verilator $(POOLOUT_VFLAGS) $(COV_VFLAGS) $(SIM_RAM_FLAGS) \
 	  $(if $(filter small,$*),-GSTREAMS=2 -GSLOTS=3,-GSTREAMS=8 -GSLOTS=6) \
 	  --Mdir $(POOLOUT_BUILD)/$* $(POOLOUT_RTL) $(POOLOUT_TB) \
 	  > $(POOLOUT_BUILD)/$*.verilate.log 2>&1 || (cat $(POOLOUT_BUILD)/$*.verilate.log; exit 1)
 
 test-poolout-large test-poolout-small: test-poolout-%: $(POOLOUT_BUILD)/%/Vtb_poolout
-	set -o pipefail; $< +seed=$(POOLOUT_SEED) +frames=$(POOLOUT_FRAMES) +verilator+rand+reset+2 \
+	set -o pipefail; $< +seed=$(POOLOUT_SEED) +frames=$(POOLOUT_FRAMES) +verilator+rand+reset+2 $(COV_RUN) \
 	  +verilator+seed+$(POOLOUT_SEED) | tee $(POOLOUT_BUILD)/$*.log
 
 # both builds; prints one closing line over both
@@ -49,10 +50,3 @@ test-poolout:
 	done; \
 	echo "$$p passed, $$f failed"; \
 	[ $$f -eq 0 ] && [ $$large -eq 0 ] && [ $$small -eq 0 ]
-
-# bounded proof of slot ownership and per-stream order at two streams and three slots,
-# depth 11 (the depth that finishes in seconds; one frame reaches the output by then)
-.PHONY: formal-poolout
-formal-poolout:
-	mkdir -p $(POOLOUT_BUILD)
-	sby -f -d $(POOLOUT_BUILD)/formal $(POOLOUT_DIR)/formal/pool.sby
