@@ -25,6 +25,7 @@ test:
 -include dv/tb/tb.mk
 -include dv/formal/formal.mk
 -include $(wildcard dv/unit/*/*.mk)
+-include dv/coverage/coverage.mk
 include tools/tools.mk
 
 # deliberate test bugs of the units whose own tests pass

@@ -5,6 +5,7 @@ tb_sat_source.sv
 tb_irq_watch.sv
 tb_port_monitor.sv
 tb_scoreboard.sv
+tb_cover.sv
 ../formal/pool/mgz_pool_order_pkg.sv
 ../formal/pool/mgz_pool_order_chk.sv
 ../formal/pool/mgz_pool_order_bind.sv

@@ -267,6 +267,38 @@ module tb #(
     .s_axis_tready(s_axis_tready)
   );
 
+  tb_cover #(
+    .STREAMS(STREAMS)
+  ) u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .sat_clk(sat_clk),
+    .sat_rst_n(sat_rst_n),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rresp(s_axil_rresp),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_rresp(m_axi_rresp),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_bresp(m_axi_bresp),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .irq_stream(irq_stream),
+    .irq_error(irq_error)
+  );
+
   tb_scoreboard #(
     .STREAMS(STREAMS)
   ) u_score ();

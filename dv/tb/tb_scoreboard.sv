@@ -16,6 +16,26 @@ module tb_scoreboard #(
 
   int dump_fd = 0;
 
+  // status fields of the records taken from the output rings
+  covergroup record_cg with function sample (logic lane_bit, logic short_bit, logic bypass_bit,
+                                             logic [1:0] stop_code, logic [4:0] bch_code, logic [3:0] error_code);
+    cp_lane: coverpoint lane_bit {bins memory = {1'b0}; bins satellite = {1'b1};}
+    cp_size: coverpoint short_bit {bins normal = {1'b0}; bins short_frame = {1'b1};}
+    cp_bypass: coverpoint bypass_bit {bins decoded = {1'b0}; bins bypass = {1'b1};}
+    cp_stop: coverpoint stop_code {
+      bins converged = {2'd0}; bins cap = {2'd1}; bins budget = {2'd2}; bins none = {2'd3};
+    }
+    cp_bch: coverpoint bch_code {
+      bins clean = {5'd0}; bins corrected = {[5'd1 : 5'd12]}; bins failed = {[5'd16 : 5'd31]};
+    }
+    cp_error: coverpoint error_code {
+      bins none = {4'd0}; bins table_error = {4'd1}; bins cell_read = {4'd2};
+      bins cell_count = {4'd3}; bins code_invalid = {4'd4};
+    }
+  endgroup
+
+  record_cg record_cover = new;
+
   function automatic int unsigned key(int unsigned stream, int unsigned index);
     return (stream << 16) | (index & 'hFFFF);
   endfunction
@@ -146,6 +166,10 @@ module tb_scoreboard #(
     int unsigned mismatches = 0;
     word_queue_t want;
     records_checked++;
+    if (seen.size() >= 2) begin
+      record_cover.sample(seen[0][28], seen[0][19], seen[0][27], seen[1][9:8], seen[1][14:10],
+                          seen[1][19:16]);
+    end
     index = 32'(seen[0][15:0]);
     dump(stream, index, seen);
     if (seen[0][18:16] != 3'(stream)) begin

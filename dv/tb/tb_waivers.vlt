@@ -12,3 +12,9 @@ lint_off -rule UNUSEDPARAM -file "*dv/tb/tb_pkg.sv"
 // task and function arguments are 32-bit integers of which a field is used
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/*" -match "Bits of function variable are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tb_axi_mem.sv" -match "Bits of signal are not used: 'id'*"
+// members that Verilator declares for every covergroup, read only through
+// options that the testbench does not set, and the sample arguments, which
+// it also declares as members
+lint_off -rule VARHIDDEN -file "*dv/tb/tb_scoreboard.sv"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tb_scoreboard.sv" -match "Signal is not driven, nor used: '*'"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/tb_scoreboard.sv" -match "Function variable is not used: '*'"

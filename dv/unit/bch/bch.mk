@@ -39,11 +39,11 @@ $(BCH_BUILD)/vectors.txt: dv/unit/bch/bch_vectors.py
 	mv $@.tmp $@
 
 $(BCH_BUILD)/large/Vtb_bch: $(BCH_RTL) $(BCH_TB)
-	$(BCH_VERILATOR) $(BCH_SIM_FLAGS) -GLANES=360 -GCHIEN_PAR=90 --Mdir $(BCH_BUILD)/large \
+	$(BCH_VERILATOR) $(BCH_SIM_FLAGS) $(COV_VFLAGS) -GLANES=360 -GCHIEN_PAR=90 --Mdir $(BCH_BUILD)/large \
 	  $(BCH_RTL) $(BCH_TB) > $(BCH_BUILD)/large.build.log
 
 $(BCH_BUILD)/small/Vtb_bch: $(BCH_RTL) $(BCH_TB)
-	$(BCH_VERILATOR) $(BCH_SIM_FLAGS) -GLANES=90 -GCHIEN_PAR=30 -GSLOTS=3 --Mdir $(BCH_BUILD)/small \
+	$(BCH_VERILATOR) $(BCH_SIM_FLAGS) $(COV_VFLAGS) -GLANES=90 -GCHIEN_PAR=30 -GSLOTS=3 --Mdir $(BCH_BUILD)/small \
 	  $(BCH_RTL) $(BCH_TB) > $(BCH_BUILD)/small.build.log
 
 test-bch: $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/large/Vtb_bch $(BCH_BUILD)/small/Vtb_bch
@@ -53,7 +53,7 @@ test-bch: $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/large/Vtb_bch $(BCH_BUILD)/small
 	  hd=$$(echo $$run | cut -d: -f4); out=$$(echo $$run | cut -d: -f5); \
 	  log=$(BCH_BUILD)/$$name.log; \
 	  $(BCH_BUILD)/$$build/Vtb_bch +vectors=$(BCH_BUILD)/vectors.txt +seed=$(BCH_SEED) \
-	    +hd_ready_pct=$$hd +out_ready_pct=$$out +verilator+rand+reset+2 \
+	    +hd_ready_pct=$$hd +out_ready_pct=$$out +verilator+rand+reset+2 $(COV_RUN) \
 	    +verilator+seed+$(BCH_SEED) > $$log 2>&1; rc=$$?; \
 	  grep -E "^(ERROR|FAIL)|Assertion|%Error" $$log | sed "s/^FAIL /FAIL $$name-/" | head -40; \
 	  line=$$(grep -E "^[0-9]+ passed, [0-9]+ failed" $$log | tail -n 1); \

@@ -1,5 +1,5 @@
 CELLIN_DIR := dv/unit/cellin
-CELLIN_BUILD ?= build/cellin
+CELLIN_BUILD ?= $(BUILD)/cellin
 CELLIN_SEED ?= 1
 
 CELLIN_RTL := \
@@ -28,11 +28,11 @@ CELLIN_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 $(CELLIN_BUILD)/obj/Vtb_cellin: $(CELLIN_RTL) $(CELLIN_TB) $(CELLIN_DIR)/tb_cellin_tests.svh
 	mkdir -p $(CELLIN_BUILD)
-	verilator $(CELLIN_VFLAGS) --Mdir $(CELLIN_BUILD)/obj $(CELLIN_RTL) $(CELLIN_TB) \
+	verilator $(CELLIN_VFLAGS) $(COV_VFLAGS) --Mdir $(CELLIN_BUILD)/obj $(CELLIN_RTL) $(CELLIN_TB) \
 	  > $(CELLIN_BUILD)/verilate.log 2>&1 || (cat $(CELLIN_BUILD)/verilate.log; exit 1)
 
 test-cellin: $(CELLIN_BUILD)/obj/Vtb_cellin
-	$(CELLIN_BUILD)/obj/Vtb_cellin +seed=$(CELLIN_SEED) +verilator+rand+reset+2 \
+	$(CELLIN_BUILD)/obj/Vtb_cellin +seed=$(CELLIN_SEED) +verilator+rand+reset+2 $(COV_RUN) \
 	  +verilator+seed+$(CELLIN_SEED)
 
 # both shipped builds, Verilator and slang

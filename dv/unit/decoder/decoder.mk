@@ -36,14 +36,14 @@ $(DECODER_OUT)/issue/count.txt: $(DECODER_GEN)
 	python3 $(DECODER_DIR)/gen_vectors.py --set issue $(DECODER_OUT)/issue
 
 $(DECODER_OUT)/large/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
+	$(DECODER_VLT) $(COV_VFLAGS) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
 
 $(DECODER_OUT)/small/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
+	$(DECODER_VLT) $(COV_VFLAGS) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
 
 # $(1) build, $(2) vector set, $(3) log name, $(4) extra options
 define decoder_exec
-	$(DECODER_OUT)/$(1)/Vtb_decoder +verilator+rand+reset+2 +verilator+seed+$(DECODER_SEED) \
+	$(DECODER_OUT)/$(1)/Vtb_decoder +verilator+rand+reset+2 $(COV_RUN) +verilator+seed+$(DECODER_SEED) \
 	  +seed=$(DECODER_SEED) +vectors=$(DECODER_OUT)/$(2) $(4) >$(DECODER_OUT)/$(3).log 2>&1; \
 	  echo "run $(3) exit $$?" >>$(DECODER_OUT)/$(3).log
 

@@ -1,5 +1,5 @@
 INPATH_DIR := dv/unit/inpath
-INPATH_OUT := build/inpath
+INPATH_OUT := $(BUILD)/inpath
 
 INPATH_RTL := \
   rtl/common/mgz_pkg.sv \
@@ -49,7 +49,7 @@ INPATH_RUNS := \
 
 $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpath.sv
 	mkdir -p $(INPATH_OUT)
-	verilator $(INPATH_VFLAGS) --Mdir $(INPATH_OUT)/obj $(INPATH_RTL) $(INPATH_CHK) \
+	verilator $(INPATH_VFLAGS) $(COV_VFLAGS) --Mdir $(INPATH_OUT)/obj $(INPATH_RTL) $(INPATH_CHK) \
 	  $(INPATH_DIR)/tb_inpath.sv > $(INPATH_OUT)/verilate.log 2>&1 \
 	  || (cat $(INPATH_OUT)/verilate.log; exit 1)
 
@@ -60,7 +60,7 @@ test-inpath: $(INPATH_OUT)/obj/Vtb_inpath
 	  name=$$scenario-$$seed; dir=$(INPATH_OUT)/$$name; \
 	  if ! python3 $(INPATH_DIR)/inpath_ref.py $$scenario $$dir --seed $$seed > $$dir.log 2>&1 \
 	    || ! $(INPATH_OUT)/obj/Vtb_inpath +vectors=$$dir +seed=$$seed $${args//+/ +} \
-	      +verilator+seed+$$seed +verilator+rand+reset+2 >> $$dir.log 2>&1 \
+	      +verilator+seed+$$seed +verilator+rand+reset+2 $(COV_RUN) >> $$dir.log 2>&1 \
 	    || ! grep -q '^RESULT PASS' $$dir.log; then \
 	    failed=$$((failed + 1)); echo "FAIL $$name (see $$dir.log)"; grep -m 5 'ERROR\|Error\|error' $$dir.log; \
 	  else \

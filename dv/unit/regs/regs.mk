@@ -16,7 +16,7 @@ REGS_PARAMS_small := -GSTREAMS=2 -GSLOTS=3 -GLANES=90 -GCHIEN_PAR=30
 
 $(REGS_BUILD)/%/Vtb_regs: $(REGS_RTL) $(REGS_TB)
 	@mkdir -p $(REGS_BUILD)/$*
-	$(VERILATOR) $(REGS_VFLAGS) $(REGS_PARAMS_$*) -Mdir $(REGS_BUILD)/$* \
+	$(VERILATOR) $(REGS_VFLAGS) $(COV_VFLAGS) $(REGS_PARAMS_$*) -Mdir $(REGS_BUILD)/$* \
 		$(REGS_RTL) $(REGS_TB) >$(REGS_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 30 $(REGS_BUILD)/$*/build.log; exit 1; }
 
@@ -25,7 +25,7 @@ test-regs:
 	@passed=0; failed=0; \
 	for cfg in large small; do \
 	  if $(MAKE) --no-print-directory $(REGS_BUILD)/$$cfg/Vtb_regs; then \
-	    $(REGS_BUILD)/$$cfg/Vtb_regs +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 \
+	    $(REGS_BUILD)/$$cfg/Vtb_regs +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 $(COV_RUN) \
 	      >$(REGS_BUILD)/$$cfg/run.log 2>&1; \
 	    grep -E '^(PASS|FAIL)|^  ' $(REGS_BUILD)/$$cfg/run.log \
 	      | sed -E "s/^(PASS|FAIL) ([^ :]+)/\1 \2-$$cfg/"; \
