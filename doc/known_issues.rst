@@ -9,8 +9,20 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-One test of ``make test`` fails, in both builds:
+These top-level tests of ``make test`` fail:
 
+- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
+  (two parity columns, Q = 72) that another memory frame follows closely
+  never leaves the pool, and no later frame comes out; alone it decodes
+  correctly. Both builds.
+- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
+  normal rate-3/5 frame, which a short frame follows. Both builds.
+- ``test-top sat_overflow_loss``: with the core clock stopped while the
+  satellite port sends, the cells and the two frame starts lost past the
+  FIFO are not counted as OVERFLOW and spend no index; the first frame is
+  counted as EARLY_START at the next frame start. Stopping the core clock is
+  the only way the ports can fill the FIFO, and the specification does not
+  say whether the port must account for losses then.
 - ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
   3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
   deinterleaver, so the case stops after its third frame. The three frames
@@ -97,8 +109,6 @@ These do not fail a test today.
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
   (``tb_bch_bm`` in ``make test-bch``).
-- Interrupt coalescing is tested at the top level with a count of 1 only, and
-  pause, flush and bypass have no top-level test.
 
 Missed targets
 --------------
@@ -130,9 +140,6 @@ Features not built yet
   ``make coverage`` does not exist yet;
   ``make pnr``, the equivalence check of routed netlists and the gate-level
   test have not been run.
-- The galois parity check of converged frames runs on the model's frames and
-  in the decoder bench, not on the records that the top-level testbench dumps,
-  which carry only the corrected data bits.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its parity tiles, accumulators and boundary
@@ -142,7 +149,4 @@ Features not built yet
   files; the RAM wrappers assume that read data holds until the next read and
   that such a read returns the old word.
 - Covering tests of the design review still planned: a formal proof of no
-  read with a write in flight across a frame switch (R-01), a shadow-bank
-  rewrite during a stream that alternates codes (R-03), more (code,
-  modulation) pairs than code slots (R-05), and the ``s2_tiles`` case at the
-  top level (R-07).
+  read with a write in flight across a frame switch (R-01).

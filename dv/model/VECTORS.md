@@ -32,6 +32,11 @@ Every case in that folder is generated. The ones written with the model are:
 | `table_error` | stream 0 (memory), 16APSK short 1/2 and 8PSK normal 1/2 in DVB-S2 style, which the bit deinterleaver does not serve, then one 8PSK short 3/5 frame | ERROR TABLE, ERROR TABLE, converges |
 
 The `top_*` cases were added for the top-level testbench in the same format.
+Among them, `top_periph_*` serve the pause, flush, bypass, readback, statistics
+and error tests (`top_periph_flush` has one frame that runs to its cap of 40
+and `top_periph_stats` two that stop at their cap of 30 with a BCH failure),
+and `top_random_<seed>_<build>` hold 50 frames each drawn by `random_frames`
+over every stream of the small (2) or large (8) build.
 `summary.txt` of each generated folder gives the model's iterations, stop
 reason, BCH result and error code of every frame, then the totals (see
 below).
@@ -91,8 +96,9 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | `tables` | table set to `modulation` (qpsk, 8psk, 16apsk, 32apsk, 16qam ... 4096qam), `style` (sequential, s2, t2), `length` (normal, short), `esn0_db` (sets the output shift) or `shift`, and `name` |
 | `modcods` | MODCOD to `[code slot, table set]` |
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
-| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale` and `bch_errors` |
+| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented) and `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
+| `random_frames` | optional: `count` frames appended to `frames`, each with a stream drawn from `streams` and a mode (`code`, `tables`, `modcod`, `esn0_db`) drawn from `modes`, with up to `esn0_spread_db` added to its Es/N0, from its own `seed` (module `randomcase`) |
 
 ## Assumed starting state
 
@@ -101,6 +107,15 @@ slot and table set has bank 0 active. It writes bank 1 (the shadow bank) and
 then commits, so bank 1 is active afterwards. It does not write the global
 CTRL, the stream CTRL or the ring registers, because they depend on the
 testbench's memory map.
+
+## Staged code slots and table sets
+
+Code slots and table sets numbered 32 and up are staged: the register script
+leaves them out, and a testbench loads one into code slot (table set) number
+mod 32 while frames flow. A frame that names one uses it as its code or
+table set, and `frames.txt` gives the staged number, so the testbench knows
+what to load. A MODCOD map entry that names a staged slot or set is written
+with the number mod 32.
 
 ## Files of a case folder
 
@@ -112,6 +127,9 @@ testbench's memory map.
 | `expect_<n>.txt` | expected record of frame `n`: the four status words, then the payload words |
 | `llr_<n>.txt` | channel LLRs of frame `n` in quasi-cyclic order, one a line, two hex digits (6-bit value sign-extended to 8 bits) |
 | `hard_<n>.txt` | decoder hard decisions of frame `n` before BCH, 32 a word, bit `m` of word `w` is codeword bit `32w + m` |
+| `code_<s>.txt` | code slot `s`: the eight header words with DESC_BASE 0, then its descriptors, for a testbench that loads the slot itself |
+| `tables_<t>.txt` | the 64 words of table set `t` |
+| `expect_<n>_at_<i>.txt` | for a frame with `replay`, the record when the budget stops it after `i` iterations |
 | `summary.txt` | one line a frame: code, table set, noise scale, iterations, stop reason, BCH result, error code and payload bit errors against the sent data (-1 when the frame did not converge, failed BCH or has an error code), then the totals |
 
 `regs.txt` holds, for each code slot used, the eight header words, the
