@@ -1,5 +1,3 @@
-// counts decoder issues and stalls, and the cell handshakes into the
-// demapper and the bit deinterleaver; the tests read the counts by name
 // the monitor reads a few fields of the structs it is given
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_perf_monitor
@@ -47,7 +45,6 @@ module tb_perf_monitor
     int unsigned index;
     int unsigned code_slot;
     int unsigned circulants;
-    bit is_short;
     longint first_log;
     longint first_issue;
     longint last_commit;
@@ -172,7 +169,6 @@ module tb_perf_monitor
         entry.index = int'(pool_seq_frame.frame.index);
         entry.code_slot = int'(pool_seq_frame.frame.code_slot);
         entry.circulants = int'(pool_seq_frame.frame.code.desc_count);
-        entry.is_short = pool_seq_frame.frame.is_short;
         entry.first_log = -1;
         entry.first_issue = -1;
         entry.last_commit = -1;

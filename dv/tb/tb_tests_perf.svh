@@ -16,7 +16,7 @@
                                output bit ok);
     int pending[$];
     int sat_pending[$];
-    int unsigned sat_posted[STREAMS];
+    int unsigned sat_sent[STREAMS];
     longint unsigned start;
     logic [31:0] rd;
     logic [1:0] resp;
@@ -34,16 +34,16 @@
 
     ok = 1'b0;
     start = core_cycles;
-    foreach (sat_posted[s]) sat_posted[s] = 0;
+    foreach (sat_sent[s]) sat_sent[s] = 0;
     while (core_cycles - start < max_cycles) begin
       // a satellite frame that finds no free slot is dropped, so each one
       // is sent only once the stream's frame before it has left
       while (sat_pending.size() != 0) begin
         int unsigned stream = frames[sat_pending[0]].stream;
-        if (records_seen[stream] != sat_posted[stream]) break;
+        if (records_seen[stream] != sat_sent[stream]) break;
         post_sat_frame(sat_pending.pop_front(), 0, 0, ok);
         if (!ok) return;
-        sat_posted[stream]++;
+        sat_sent[stream]++;
       end
       while (pending.size() != 0) begin
         int unsigned stream = frames[pending[0]].stream;
@@ -154,6 +154,8 @@
                       percent(hazards, window), starved, percent(starved, window), full,
                       percent(full, window), idle, percent(idle, window),
                       u_dut.u_perf_monitor.squashes));
+    tb_check(iterations >= 10 * longint'(frames.size()),
+             "fewer than 10 iterations a frame, so the decoder is not the bottleneck");
     $display("ISSUE SHARE %s %.2f%% (target at least %.0f%%)", name, share, ISSUE_SHARE_MIN);
     tb_check(window > 0 && share >= ISSUE_SHARE_MIN,
              $sformatf("issue share %.2f%% below %.0f%%", share, ISSUE_SHARE_MIN));
