@@ -166,10 +166,15 @@ module mgz_bitdi
   mgz_llr_beat_t skid_beat_q;
   logic input_take;
   logic load_s0;
+  mgz_lane_e load_lane;
+  lane_cfg_t cur_cfg_q;
+  lane_pos_t cur_pos_q;
+  lane_cfg_t cfg_next;
 
   assign bitdi_demap_ready = !skid_valid_q;
   assign input_take = demap_bitdi_valid && bitdi_demap_ready;
   assign load_s0 = !in_valid_s0 || !stall_s0;
+  assign load_lane = skid_valid_q ? skid_beat_q.lane : demap_bitdi_beat.lane;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,8 +227,8 @@ module mgz_bitdi
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lane_s0 = in_beat_s0.lane;
-  assign lane_cfg_s0 = cfg_q[lane_s0];
-  assign lane_pos_s0 = pos_q[lane_s0];
+  assign lane_cfg_s0 = cur_cfg_q;
+  assign lane_pos_s0 = cur_pos_q;
   assign header_s0 = mgz_frame_hdr_t'(in_beat_s0.payload[BEAT_PAYLOAD_W-1:0]);
   assign table_word_s0 = mgz_tbl_word_t'(in_beat_s0.payload[BEAT_PAYLOAD_W-1:0]);
   assign is_llrs_s0 = in_beat_s0.kind == LBEAT_LLRS;
@@ -394,6 +399,27 @@ module mgz_bitdi
     end
   end
 
+  // next lane configuration; frame constants are computed once, from the header
+  always_comb begin
+    cfg_next = lane_cfg_s0;
+    if (in_beat_s0.kind == LBEAT_HDR) begin
+      cfg_next.subslot = header_s0.subslot;
+      cfg_next.k_groups = header_s0.k_groups;
+      cfg_next.is_short = header_s0.is_short;
+      cfg_next.parity_groups = header_parity_groups_s0;
+      cfg_next.info_bits = POS_W'(header_s0.k_groups) * POS_W'(CIRC_SIZE);
+      cfg_next.band_step = POS_W'(header_parity_groups_s0) * POS_W'(CHUNK_LANES - 1) + 1'b1;
+    end
+    if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_MOD)) begin
+      cfg_next.mod_class = table_word_s0.data[1:0];
+      cfg_next.bits = table_word_s0.data[7:4];
+    end
+    if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ILV)) begin
+      cfg_next.mode = table_word_s0.data[1:0];
+      cfg_next.reorder = table_word_s0.data[4];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LANES_IN; l++) begin
@@ -402,22 +428,24 @@ module mgz_bitdi
       end
     end else if (advance_s0) begin
       pos_q[lane_s0] <= pos_next;
-      // frame constants are computed once, from the header
-      if (in_beat_s0.kind == LBEAT_HDR) begin
-        cfg_q[lane_s0].subslot <= header_s0.subslot;
-        cfg_q[lane_s0].k_groups <= header_s0.k_groups;
-        cfg_q[lane_s0].is_short <= header_s0.is_short;
-        cfg_q[lane_s0].parity_groups <= header_parity_groups_s0;
-        cfg_q[lane_s0].info_bits <= POS_W'(header_s0.k_groups) * POS_W'(CIRC_SIZE);
-        cfg_q[lane_s0].band_step <= POS_W'(header_parity_groups_s0) * POS_W'(CHUNK_LANES - 1) + 1'b1;
-      end
-      if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_MOD)) begin
-        cfg_q[lane_s0].mod_class <= table_word_s0.data[1:0];
-        cfg_q[lane_s0].bits <= table_word_s0.data[7:4];
-      end
-      if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ILV)) begin
-        cfg_q[lane_s0].mode <= table_word_s0.data[1:0];
-        cfg_q[lane_s0].reorder <= table_word_s0.data[4];
+      cfg_q[lane_s0] <= cfg_next;
+    end
+  end
+
+  // the state of the next beat's lane is selected as the beat is loaded, with
+  // the beat that advances now forwarded, so the lane select is not on the
+  // path through this stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_cfg_q <= '0;
+      cur_pos_q <= '0;
+    end else if (load_s0 && (skid_valid_q || input_take)) begin
+      if (advance_s0 && lane_s0 == load_lane) begin
+        cur_cfg_q <= cfg_next;
+        cur_pos_q <= pos_next;
+      end else begin
+        cur_cfg_q <= cfg_q[load_lane];
+        cur_pos_q <= pos_q[load_lane];
       end
     end
   end
@@ -457,8 +485,10 @@ module mgz_bitdi
     end
   end
 
+  // the plan loads behind any beat and only its valid bit waits for the stall
+  // decision, which would otherwise drive the enable of every plan bit
   always_ff @(posedge clk) begin
-    if (plan_valid_next) begin
+    if (in_valid_s0) begin
       plan_s1 <= plan_next;
     end
   end
@@ -585,11 +615,30 @@ module mgz_bitdi
     );
   end
 
-  // column-row assembly, one frame per lane
+  // column-row assembly, one frame per lane; its frame start and abort are
+  // registered, which keeps the input stall off their wide fan-out, and are
+  // still ahead of any table word or cell of the lane's next frame
   for (genvar l = 0; l < LANES_IN; l++) begin : g_colrow
     logic this_lane;
+    logic start_q;
+    logic abort_q;
+    logic [SUBSLOT_W-1:0] subslot_q;
 
     assign this_lane = advance_s0 && lane_s0 == mgz_lane_e'(l);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_q   <= 1'b0;
+        abort_q   <= 1'b0;
+        subslot_q <= '0;
+      end else begin
+        start_q <= this_lane && in_beat_s0.kind == LBEAT_HDR;
+        abort_q <= this_lane && drop_s0;
+        if (this_lane && in_beat_s0.kind == LBEAT_HDR) begin
+          subslot_q <= header_s0.subslot;
+        end
+      end
+    end
 
     mgz_bitdi_column #(
         .STREAM_GROUPS(STRIDED_GROUPS),
@@ -597,10 +646,10 @@ module mgz_bitdi
     ) u_column (
         .clk              (clk),
         .rst_n            (rst_n),
-        .frame_start      (this_lane && in_beat_s0.kind == LBEAT_HDR),
-        .frame_abort      (this_lane && drop_s0),
+        .frame_start      (start_q),
+        .frame_abort      (abort_q),
         .frame_closed     (closed_pulse[l]),
-        .frame_subslot    (header_s0.subslot),
+        .frame_subslot    (subslot_q),
         .frame_short      (cfg_q[l].is_short),
         .reorder          (cfg_q[l].reorder),
         .k_groups         (cfg_q[l].k_groups),

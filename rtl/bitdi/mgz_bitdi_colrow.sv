@@ -260,7 +260,7 @@ module mgz_bitdi_colrow
   logic [GROUP_W:0] divide_trial;
   logic [8+RECIP_24_SHIFT-1:0] lane_scaled;
   logic [CHUNK_W-1:0] lane_band;
-  logic [1:0] divide_settle_q;
+  logic [2:0] divide_settle_q;
   logic [CHUNK_W-1:0] second_band_q;
   logic [OFFSET_W-1:0] second_lane_q;
   logic [STREAM_GROUP_W-1:0] second_group_q;
@@ -330,8 +330,9 @@ module mgz_bitdi_colrow
   end
 
   // the quotient is the second stream's first lane, the rest its first group;
-  // both are registered, and cells wait two cycles past the division, one for
-  // these registers and one for the thresholds that the parity readers build
+  // both are registered, and cells wait three cycles past the division, one
+  // for these registers and two for the thresholds that the parity readers
+  // build from them
   assign lane_scaled = (8 + RECIP_24_SHIFT)'(divide_quotient_q[8:0]) * (8 + RECIP_24_SHIFT)'(RECIP_24);
   assign lane_band = CHUNK_W'(lane_scaled >> RECIP_24_SHIFT);
 
@@ -342,7 +343,7 @@ module mgz_bitdi_colrow
       second_lane_q   <= '0;
       second_group_q  <= '0;
     end else begin
-      divide_settle_q <= {divide_settle_q[0], divide_busy_q};
+      divide_settle_q <= {divide_settle_q[1:0], divide_busy_q};
       second_band_q   <= lane_band;
       second_lane_q   <= OFFSET_W'(divide_quotient_q[8:0] - 9'(lane_band) * 9'(CHUNK_LANES));
       second_group_q  <= STREAM_GROUP_W'(divide_rest_q);
@@ -443,24 +444,22 @@ module mgz_bitdi_colrow
   logic final_row;
   logic final_row_q;
   logic [COLUMNS-1:0] run_end_q;
-  logic [ROW_W-1:0] row_next;
-  logic [ROW_W-1:0] last_row_next;
+  logic [COLUMNS-1:0] parity_rows_q;
+  logic final_if_held;
+  logic final_if_stepped;
+  logic final_if_cleared;
 
-  // row ends are compared a cycle ahead, against the next row counters, to keep
-  // the row length off the input stall path
+  // row ends and the start of a column's parity rows are compared a cycle
+  // ahead, against the next row counters, to keep them off the input stall
+  // path. The final row flag is compared for each next row value and only then
+  // selected. It lags a change of the row count by one cycle, which falls in
+  // the table words, long before the frame's first cell.
   assign final_row = final_row_q;
 
   always_comb begin
-    row_next = row_q;
-    if (frame_abort || frame_start) begin
-      row_next = '0;
-    end else if (update_valid && advance && !(pair_rows_q && !half_q)) begin
-      row_next = row_q + 1'b1;
-    end
-    last_row_next = last_row_q;
-    if (table_valid && table_addr == TWORD_W'(TW_ROWS)) begin
-      last_row_next = table_data[ROW_W-1:0] - 1'b1;
-    end
+    final_if_held = row_q == last_row_q;
+    final_if_stepped = row_q + 1'b1 == last_row_q;
+    final_if_cleared = last_row_q == '0;
   end
 
   always_comb begin
@@ -469,8 +468,7 @@ module mgz_bitdi_colrow
     for (int c = 0; c < COLUMNS; c++) begin
       column_step[c] = update_valid && !geometry_error && (COLUMN_W + 1)'(c) < columns_q
           && source_half_q[c] == half_q;
-      column_parity[c] = reorder && (role0_q[c] || role1_q[c])
-          && column_row_q[c] >= parity_row_q[c];
+      column_parity[c] = reorder && (role0_q[c] || role1_q[c]) && parity_rows_q[c];
       column_write[c] = column_step[c] && !column_parity[c];
       if (column_step[c] && column_parity[c]) begin
         stream_want[role1_q[c]] = 1'b1;
@@ -515,7 +513,13 @@ module mgz_bitdi_colrow
         end_slot_valid_q[c] <= 1'b0;
       end
     end else begin
-      final_row_q <= row_next == last_row_next;
+      if (frame_abort || frame_start) begin
+        final_row_q <= final_if_cleared;
+      end else if (update_valid && advance && !(pair_rows_q && !half_q)) begin
+        final_row_q <= final_if_stepped;
+      end else begin
+        final_row_q <= final_if_held;
+      end
       for (int c = 0; c < COLUMNS; c++) begin
         if (slot_taken[c]) begin
           slot_valid_q[c] <= 1'b0;
@@ -558,16 +562,19 @@ module mgz_bitdi_colrow
         first_q[c] <= setup_start_p5.offset;
         column_row_q[c] <= setup_start_row_p5;
         run_end_q[c] <= setup_start_row_p5 == last_row_q;
+        parity_rows_q[c] <= setup_start_row_p5 >= parity_row_q[c];
       end else if (column_step[c] && advance) begin
         if (column_run_end[c]) begin
           place_q[c] <= base_q[c];
           first_q[c] <= base_q[c].offset;
           column_row_q[c] <= '0;
           run_end_q[c] <= last_row_q == '0;
+          parity_rows_q[c] <= parity_row_q[c] == '0;
         end else begin
           place_q[c] <= next_place(place_q[c]);
           column_row_q[c] <= column_row_q[c] + 1'b1;
           run_end_q[c] <= column_row_q[c] + 1'b1 == last_row_q;
+          parity_rows_q[c] <= column_row_q[c] + 1'b1 >= parity_row_q[c];
           if (column_chunk_end[c]) begin
             first_q[c] <= '0;
           end

@@ -250,18 +250,25 @@ module mgz_bitdi_strided
   logic held_grant;
   logic [POS_W-1:0] band_step_q;
   logic [POS_W-1:0] start_threshold_q[STREAMS];
+  logic [GROUP_W-1:0] parity_groups_q;
+  logic [CHUNK_W-1:0] first_band_q[STREAMS];
 
-  // reader constants of the frame, registered well ahead of the first parity llr
+  // reader constants of the frame, registered in two steps well ahead of the
+  // first parity llr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      parity_groups_q <= '0;
       band_step_q <= '0;
       for (int s = 0; s < STREAMS; s++) begin
+        first_band_q[s] <= '0;
         start_threshold_q[s] <= '0;
       end
     end else begin
-      band_step_q <= POS_W'(parity_groups) * POS_W'(CHUNK_LANES - 1) + 1'b1;
+      parity_groups_q <= parity_groups;
+      band_step_q <= POS_W'(parity_groups_q) * POS_W'(CHUNK_LANES - 1) + 1'b1;
       for (int s = 0; s < STREAMS; s++) begin
-        start_threshold_q[s] <= band_threshold(first_band[s], parity_groups);
+        first_band_q[s] <= first_band[s];
+        start_threshold_q[s] <= band_threshold(first_band_q[s], parity_groups_q);
       end
     end
   end

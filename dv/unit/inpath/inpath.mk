@@ -21,7 +21,8 @@ INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module tb_inpath
 
 # scenario:seed:plusargs; no_stall=1 runs hold the pool ready and require one
-# cell every cycle
+# cell every cycle, idle=N runs keep the checkers armed over N cycles of the
+# reset state before the first beat, and reset_mid resets in mid-traffic
 INPATH_RUNS := \
   qpsk_seq:1:+no_stall=1 \
   qpsk_par:2:+no_stall=1 \
