@@ -70,8 +70,8 @@ one frame in assembly for each lane.
 
 The bit deinterleaver turns each LLR into a column group and a lane and
 assembles chunks of 24 consecutive lanes of one group. Chunks are written
-whole into the slot's banks. First-touch reads of the decoder always win over
-chunk writes to the same slot.
+whole into the slot's banks (`Bit deinterleaver`_). First-touch reads of the
+decoder always win over chunk writes to the same slot.
 
 The sequencer issues one circulant a cycle. A column group's first touch in a
 frame reads the pool, later ones read the APP memory. Each group has a counter
@@ -85,6 +85,109 @@ the error locator and searches the shortened positions. Its error list is kept
 until the output unit selects the frame, when the hard decisions are read a
 second time and corrected on the way out. A slot is freed after the last write
 response of its record.
+
+Bit deinterleaver
+-----------------
+
+Each input lane has its own frame in assembly, with its own tables and write
+state, and a beat of either lane can enter every cycle. The codeword index of
+every LLR follows :doc:`datapath`. The pool takes a frame as chunks of 24
+consecutive lanes of one column group, each written as a whole word, so the
+bit deinterleaver gathers LLRs into chunks before they reach the chunk queue.
+Every RAM below sits behind the one-read one-write wrapper and is written only
+in whole words, so no write mask is needed anywhere.
+
+Information bits, and every bit of a frame without parity reordering, arrive
+in codeword order in sequential mode. Two chunk registers for each lane take
+the 2 to 12 LLRs of a beat, and a chunk goes to the queue when its last lane
+is filled. In column-row mode every column writes a run of consecutive
+positions, one LLR a row. Each column has a gather register and a slot that
+holds its completed chunk until the drain takes it, because up to 24 columns
+take an LLR in one cycle and all of them can complete a chunk on the same row.
+These stay in flops. A chunk that a run boundary splits (column start, twist
+wrap or column end) is merged in the boundary store described below.
+
+Parity reordering
+~~~~~~~~~~~~~~~~~
+
+With parity reordering, parity index ``j = i - K`` goes to group ``j mod Q``
+and lane ``j div Q``. Parity therefore arrives lane by lane, with all ``Q``
+groups of lane ``n`` in a row, while a chunk is 24 consecutive lanes of one
+group. The parity row store turns this around in RAM.
+
+A row-store word holds 12 LLRs (72 bits) of one parity lane: word ``k`` of
+lane ``n`` holds groups ``12k`` to ``12k + 11``. Each lane takes
+``ceil(Q / 12)`` words (at most 12), and the unused groups of its last word are
+padding. A band is the 24 lanes of one chunk (band ``c`` holds lanes ``24c``
+to ``24c + 23``), so a frame has 15 bands.
+
+A stream writer keeps the word being filled in a staging register and places
+the LLRs of each beat at their group offsets. A word is written when it is
+full or when its lane ends. At most two words are completed by one beat: word
+``k`` and the short last word ``k + 1`` of the same lane. The rest of the beat
+starts word 0 of the next lane and cannot complete it, because a beat has at
+most 12 LLRs and at most ``Q`` of them.
+
+Each stream has two banks, and word ``k`` of lane ``n`` lies in bank
+``(n + k) mod 2`` at address ``s * 144 + (n mod 24) * 6 + floor(k / 2)`` for
+band slot ``s``. Two words that complete together are consecutive words of
+one lane, so they always go to different banks, and every write is one whole
+word of one bank. A band uses slot ``c mod 2``, so the writer fills band
+``c + 1`` while band ``c`` is read.
+
+Bands are read block by block. Block ``k`` of a band is word ``k`` of its 24
+lanes, read two lanes a cycle (lanes ``2m`` and ``2m + 1`` are always in
+different banks) into one half of a double-buffered transposer of 24 by 12
+LLRs. Chunk ``(c, 12k + w)`` is column ``w`` of the block, and the full half
+sends one chunk a cycle to the chunk queue while the other half fills. A block
+is read only after the writer has written word ``k`` of the band's last lane,
+counted from the cycle after the RAM write, so a read never meets the write of
+its own word.
+
+A beat that would write band ``c + 2`` before the reader has read the last
+block of band ``c`` is held at the input. The reader needs ``12 * ceil(Q /
+12)`` cycles for a band, which the writer fills in ``24 * Q / b`` cycles, at
+most 0.92 of that time (``b = 12``, ``Q = 13``), so this guard holds the input
+only while the pool holds the chunk queue.
+
+In column-row mode at most two columns hold parity, and each of them is a
+stream of one parity index a row. The column that holds position ``K`` uses
+the writer and banks of sequential mode. The next column starts at parity
+index ``j1`` (lane ``n1``, group ``g1``) and has its own writer, banks and
+slots. The band that holds ``j1`` is the held band. The second stream writes
+its lanes after ``n1`` at the start of the frame, the first stream its lanes
+before ``n1`` at the end, and each writes them to the upper half of its own
+per-lane addresses (``s * 144 + (n mod 24) * 6 + 3 + floor(k / 2)``, since
+``Q <= 72`` needs at most three addresses a lane and bank). The word of lane
+``n1`` that holds ``g1`` has LLRs from both streams. The second stream keeps its
+part in a one-word register, and at the frame's close it is merged into the
+first stream's last staging word, which is then written whole. The held band
+is read after the close, and the reader takes each of its words from the
+stream that wrote it.
+
+Boundary store
+~~~~~~~~~~~~~~
+
+The boundary store holds the pieces of split column-row chunks, 48 entries a
+lane. The tags (subslot, group, chunk and lane mask) stay in flops and are
+matched in one lookup stage, and the 144-bit data of each entry lies in a RAM
+indexed by entry. The lookup issues the read of the matched entry, and the
+update stage merges the piece into the data read and writes the whole entry
+back, or sends the chunk to the queue when it is complete. This is a
+read-modify-write with one cycle between read and write. When the lookup reads
+the entry that the update writes in the same cycle, the RAM returns the old
+word, so the update takes the merged word it wrote instead. No other hazard
+exists, because a read is used one cycle after it is issued and written back
+in that same cycle.
+
+Resets, aborts and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame's abort or error end clears its writers, readers and boundary tags.
+The RAM contents are left as they are: a word is read only after it has been
+written in the same frame. A table set that needs more than the row store
+holds (``Q > 135`` in sequential mode, ``Q > 72`` or more than two parity
+columns in column-row mode) ends with the table error of :doc:`interface`.
 
 Clocks and resets
 -----------------
@@ -112,4 +215,12 @@ edge-sign RAM               1,024 x 360                one write, one read
 descriptor store            16,384 x 20                one write, one read
 table sets                  4,096 x 32                 one write, one read
 satellite FIFO              4,096 x 44                 one write, one read
+parity row store            8 banks x 288 x 72         one write, one read each
+boundary store data         2 x 48 x 144               one write, one read
 ==========================  =========================  ==========================
+
+The parity row store has two banks for each parity stream and two streams for
+each input lane, and the boundary store one data RAM for each input lane. The
+bit deinterleaver keeps in flops its chunk registers, column gathers and slots
+(about 23,000 flops for both lanes), transposers (6,912), boundary tags and
+chunk queue, about 40,000 flops in all.
