@@ -11,11 +11,9 @@ bch/mgz_bch_search.sv
 bch/mgz_bch_syndrome.sv
 bitdi/mgz_bitdi.sv
 bitdi/mgz_bitdi_colrow.sv
-bitdi/mgz_bitdi_column.sv
+bitdi/mgz_bitdi_parity.sv
 bitdi/mgz_bitdi_plan.sv
-bitdi/mgz_bitdi_reader.sv
-bitdi/mgz_bitdi_strided.sv
-bitdi/mgz_bitdi_tile.sv
+bitdi/mgz_bitdi_rows.sv
 cellin/mgz_cellin.sv
 cellin/mgz_cellin_admit.sv
 cellin/mgz_cellin_buffer.sv

@@ -1,5 +1,7 @@
 bch/mgz_bch_chk.sv
 bitdi/mgz_bitdi_chk.sv
+bitdi/mgz_bitdi_parity_chk.sv
+bitdi/mgz_bitdi_rows_chk.sv
 cellin/mgz_cellin_chk.sv
 demap/mgz_demap_chk.sv
 ldpc/mgz_ldpc_chk.sv

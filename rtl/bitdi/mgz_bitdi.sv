@@ -20,7 +20,6 @@ module mgz_bitdi
   localparam int unsigned TILE_INDEX_W = $clog2(TILE_GROUPS);
   localparam int unsigned STRIDED_GROUPS = 72;
   localparam int unsigned WAYS = MAX_BITS_PER_CELL;
-  localparam int unsigned WAY_W = $clog2(WAYS);
   localparam int unsigned SLOT_W = $clog2(2 * CHUNK_LANES);
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -37,7 +36,6 @@ module mgz_bitdi
 
   typedef logic [LLR_W-1:0] llr_t;
 
-
   // lane configuration from the header and table beats
   typedef struct packed {
     logic [SUBSLOT_W-1:0] subslot;
@@ -49,7 +47,6 @@ module mgz_bitdi
     logic reorder;
     logic [GROUP_W-1:0] parity_groups;
     logic [POS_W-1:0] info_bits;
-    logic [POS_W-1:0] band_step;
   } lane_cfg_t;
 
   // lane write position
@@ -62,11 +59,9 @@ module mgz_bitdi
     logic [GROUP_W-1:0] nat_group;
     logic [CHUNK_W-1:0] nat_chunk;
     logic [TILE_INDEX_W-1:0] par_group;
-    logic [WAY_W-1:0] par_residue;
     logic [LANE_INDEX_W-1:0] par_lane;
     logic [BAND_W-1:0] par_band;
   } lane_pos_t;
-
 
   // frame close waiting for its end marker
   typedef struct packed {
@@ -90,25 +85,25 @@ module mgz_bitdi
     logic [GROUP_W-1:0] nat_group;
     logic [CHUNK_W-1:0] nat_chunk;
     logic par_write;
-    logic [TILE_GROUPS-1:0] par_mask_a;
-    logic [TILE_GROUPS-1:0] par_mask_b;
-    logic [LANE_INDEX_W-1:0] par_lane_a;
-    logic [LANE_INDEX_W-1:0] par_lane_b;
-    logic par_buffer_a;
-    logic par_buffer_b;
-    logic [WAYS*LLR_W-1:0] par_data_a;
-    logic [WAYS*LLR_W-1:0] par_data_b;
-    logic [POS_W-1:0] par_written;
+    logic par_first;
+    logic [BPC_W-1:0] par_count;
+    logic [WAYS*LLR_W-1:0] par_llrs;
+    logic [TILE_INDEX_W-1:0] par_group;
+    logic [LANE_INDEX_W-1:0] par_lane;
     logic [BAND_W-1:0] par_band;
+    logic [BAND_W-1:0] par_band_last;
   } plan_t;
 
   lane_cfg_t cfg_q[LANES_IN];
   lane_pos_t pos_q[LANES_IN];
   lane_pos_t pos_next;
-  logic [LANES_IN-1:0] reader_active;
-  logic [LANES_IN-1:0] reader_all_written;
-  logic [BAND_W-1:0] reader_band[LANES_IN];
-  mgz_chunk_t reader_chunk[LANES_IN];
+  logic [LANES_IN-1:0] parity_hold;
+  logic [LANES_IN-1:0] parity_reading;
+  logic [BAND_W-1:0] parity_band[LANES_IN];
+  logic [LANES_IN-1:0] parity_busy;
+  logic [LANES_IN-1:0] parity_valid;
+  mgz_chunk_t parity_chunk[LANES_IN];
+  logic [LANES_IN-1:0] parity_grant;
   closer_t closer_q[LANES_IN];
   // the plan's band field is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -135,11 +130,8 @@ module mgz_bitdi
   logic queue_room;
 
   logic [CHUNK_LANES*LLR_W-1:0] nat_buffer_q[LANES_IN][2];
-  logic [CHUNK_LANES*LLR_W-1:0] tile_read_data[LANES_IN];
-  logic [LANES_IN-1:0] reader_ready;
-  logic [LANES_IN-1:0] reader_grant;
   logic [LANES_IN-1:0] close_grant;
-  logic reader_priority_q;
+  logic parity_priority_q;
   logic table_error_pulse;
   logic [LANES_IN-1:0] colrow_stall;
   logic [LANES_IN-1:0] colrow_cells_pending;
@@ -150,14 +142,6 @@ module mgz_bitdi
   logic [LANES_IN-1:0] colrow_grant;
   mgz_chunk_t colrow_chunk[LANES_IN];
   logic [LANES_IN-1:0] closed_pulse;
-  logic [LANES_IN-1:0] tile0_write;
-  logic [TILE_INDEX_W-1:0] tile0_group[LANES_IN];
-  logic [LANE_INDEX_W-1:0] tile0_lane[LANES_IN];
-  logic [LANES_IN-1:0] tile0_buffer;
-  logic [LLR_W-1:0] tile0_llr[LANES_IN];
-  logic [LANES_IN-1:0] tile0_read_active;
-  logic [LANES_IN-1:0] tile0_read_buffer;
-  logic [TILE_INDEX_W-1:0] tile0_read_group[LANES_IN];
   logic [LANES_IN-1:0] closed_sent_q;
 
   // input register with a skid entry; ready comes from a flop, so the stall
@@ -286,13 +270,7 @@ module mgz_bitdi
   logic [SLOT_W-1:0] nat_end_s0;
   logic [TILE_INDEX_W:0] par_end_s0;
   logic par_wrap_s0;
-  logic [TILE_GROUPS-1:0] par_mask_a_s0;
-  logic [TILE_GROUPS-1:0] par_mask_b_s0;
-  logic [WAYS*LLR_W-1:0] par_data_a_s0;
-  logic [WAYS*LLR_W-1:0] par_data_b_s0;
-  logic [WAY_W-1:0] residue_b_s0;
   logic [LANE_INDEX_W-1:0] par_lane_b_s0;
-  logic par_buffer_b_s0;
   logic [BAND_W-1:0] par_band_b_s0;
   logic [BAND_W-1:0] par_band_last_s0;
 
@@ -305,7 +283,6 @@ module mgz_bitdi
       .parity_groups(parity_groups_s0),
       .nat_offset(lane_pos_s0.nat_offset),
       .par_group(lane_pos_s0.par_group),
-      .par_residue(lane_pos_s0.par_residue),
       .par_lane(lane_pos_s0.par_lane),
       .par_band(lane_pos_s0.par_band),
       .nat_rotated(nat_rotated_s0),
@@ -315,13 +292,7 @@ module mgz_bitdi
       .nat_end(nat_end_s0),
       .par_end(par_end_s0),
       .par_wrap(par_wrap_s0),
-      .par_mask_a(par_mask_a_s0),
-      .par_mask_b(par_mask_b_s0),
-      .par_data_a(par_data_a_s0),
-      .par_data_b(par_data_b_s0),
-      .residue_b(residue_b_s0),
       .par_lane_b(par_lane_b_s0),
-      .par_buffer_b(par_buffer_b_s0),
       .par_band_b(par_band_b_s0),
       .par_band_last(par_band_last_s0)
   );
@@ -332,15 +303,12 @@ module mgz_bitdi
 
   always_comb begin
     hazard_s0 = 1'b0;
-    if (write_s0 && strided_s0 && tile0_read_active[lane_s0]) begin
+    if (write_s0 && strided_s0 && parity_hold[lane_s0]) begin
       hazard_s0 = 1'b1;
     end
-    if (write_s0 && strided_s0 && reader_active[lane_s0]) begin
-      if (reader_all_written[lane_s0]) begin
-        hazard_s0 = 1'b1;
-      end else if ((BAND_W + 1)'(par_band_last_s0) >= (BAND_W + 1)'(reader_band[lane_s0]) + (BAND_W + 1)'(2)) begin
-        hazard_s0 = 1'b1;
-      end
+    if (write_s0 && strided_s0 && parity_reading[lane_s0]
+        && (BAND_W + 1)'(par_band_last_s0) >= (BAND_W + 1)'(parity_band[lane_s0]) + (BAND_W + 1)'(2)) begin
+      hazard_s0 = 1'b1;
     end
   end
 
@@ -385,12 +353,10 @@ module mgz_bitdi
         pos_next.position = position_after_s0;
         if (par_wrap_s0) begin
           pos_next.par_group = TILE_INDEX_W'(par_end_s0 - (TILE_INDEX_W + 1)'(parity_groups_s0));
-          pos_next.par_residue = residue_add(residue_b_s0, bits_s0);
-          pos_next.par_lane = par_lane_b_s0;
-          pos_next.par_band = par_band_b_s0;
+          pos_next.par_lane  = par_lane_b_s0;
+          pos_next.par_band  = par_band_b_s0;
         end else begin
-          pos_next.par_group   = TILE_INDEX_W'(par_end_s0);
-          pos_next.par_residue = residue_add(lane_pos_s0.par_residue, bits_s0);
+          pos_next.par_group = TILE_INDEX_W'(par_end_s0);
         end
       end
       if (in_beat_s0.last) begin
@@ -408,7 +374,6 @@ module mgz_bitdi
       cfg_next.is_short = header_s0.is_short;
       cfg_next.parity_groups = header_parity_groups_s0;
       cfg_next.info_bits = POS_W'(header_s0.k_groups) * POS_W'(CIRC_SIZE);
-      cfg_next.band_step = POS_W'(header_parity_groups_s0) * POS_W'(CHUNK_LANES - 1) + 1'b1;
     end
     if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_MOD)) begin
       cfg_next.mod_class = table_word_s0.data[1:0];
@@ -465,16 +430,13 @@ module mgz_bitdi
     plan_next.nat_group = lane_pos_s0.nat_group;
     plan_next.nat_chunk = lane_pos_s0.nat_chunk;
     plan_next.par_write = strided_s0;
-    plan_next.par_mask_a = par_mask_a_s0;
-    plan_next.par_mask_b = par_mask_b_s0;
-    plan_next.par_lane_a = lane_pos_s0.par_lane;
-    plan_next.par_lane_b = par_lane_b_s0;
-    plan_next.par_buffer_a = lane_pos_s0.par_band[0];
-    plan_next.par_buffer_b = par_buffer_b_s0;
-    plan_next.par_data_a = par_data_a_s0;
-    plan_next.par_data_b = par_data_b_s0;
-    plan_next.par_written = position_after_s0 - info_bits_s0;
-    plan_next.par_band = par_band_last_s0;
+    plan_next.par_first = lane_pos_s0.position == info_bits_s0;
+    plan_next.par_count = bits_s0;
+    plan_next.par_llrs = in_beat_s0.payload[WAYS*LLR_W-1:0];
+    plan_next.par_group = lane_pos_s0.par_group;
+    plan_next.par_lane = lane_pos_s0.par_lane;
+    plan_next.par_band = lane_pos_s0.par_band;
+    plan_next.par_band_last = par_band_last_s0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -561,60 +523,6 @@ module mgz_bitdi
     end
   end
 
-  // parity tiles and their readers, one per lane; a reader starts with its
-  // frame's first strided parity beat
-  logic start_reader_s0;
-
-  assign start_reader_s0 = advance_s0 && write_s0 && strided_s0
-      && lane_pos_s0.position == info_bits_s0;
-
-  for (genvar l = 0; l < LANES_IN; l++) begin : g_reader
-    logic this_lane;
-
-    assign this_lane = advance_s0 && lane_s0 == mgz_lane_e'(l);
-
-    mgz_bitdi_reader #(
-        .TILE_GROUPS(TILE_GROUPS),
-        .WAYS       (WAYS)
-    ) u_reader (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .frame_start        (this_lane && in_beat_s0.kind == LBEAT_HDR),
-        .start              (this_lane && start_reader_s0),
-        .start_subslot      (lane_cfg_s0.subslot),
-        .start_k_groups     (lane_cfg_s0.k_groups),
-        .start_parity_groups(parity_groups_s0),
-        .start_band_step    (lane_cfg_s0.band_step),
-        .drop               (this_lane && drop_s0),
-        .close              (this_lane && closes_s0),
-        .seq_write          (plan_valid_s1 && plan_s1.par_write && plan_s1.lane == mgz_lane_e'(l)),
-        .seq_mask_a         (plan_s1.par_mask_a),
-        .seq_lane_a         (plan_s1.par_lane_a),
-        .seq_buffer_a       (plan_s1.par_buffer_a),
-        .seq_data_a         (plan_s1.par_data_a),
-        .seq_mask_b         (plan_s1.par_mask_b),
-        .seq_lane_b         (plan_s1.par_lane_b),
-        .seq_buffer_b       (plan_s1.par_buffer_b),
-        .seq_data_b         (plan_s1.par_data_b),
-        .seq_written        (plan_s1.par_written),
-        .stream_write       (tile0_write[l]),
-        .stream_group       (tile0_group[l]),
-        .stream_lane        (tile0_lane[l]),
-        .stream_buffer      (tile0_buffer[l]),
-        .stream_llr         (tile0_llr[l]),
-        .stream_read_active (tile0_read_active[l]),
-        .stream_read_buffer (tile0_read_buffer[l]),
-        .stream_read_group  (tile0_read_group[l]),
-        .grant              (reader_grant[l]),
-        .ready              (reader_ready[l]),
-        .active             (reader_active[l]),
-        .all_written        (reader_all_written[l]),
-        .band               (reader_band[l]),
-        .chunk              (reader_chunk[l]),
-        .read_data          (tile_read_data[l])
-    );
-  end
-
   // column-row assembly, one frame per lane; its frame start and abort are
   // registered, which keeps the input stall off their wide fan-out, and are
   // still ahead of any table word or cell of the lane's next frame
@@ -640,46 +548,98 @@ module mgz_bitdi
       end
     end
 
-    mgz_bitdi_column #(
-        .STREAM_GROUPS(STRIDED_GROUPS),
-        .TILE0_GROUPS (TILE_GROUPS)
-    ) u_column (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .frame_start      (start_q),
-        .frame_abort      (abort_q),
-        .frame_closed     (closed_pulse[l]),
-        .frame_subslot    (subslot_q),
-        .frame_short      (cfg_q[l].is_short),
-        .reorder          (cfg_q[l].reorder),
-        .k_groups         (cfg_q[l].k_groups),
-        .table_valid      (this_lane && in_beat_s0.kind == LBEAT_TBL),
-        .table_addr       (table_word_s0.addr),
-        .table_data       (table_word_s0.data[20:0]),
-        .cell_valid       (this_lane && write_s0 && column_row_s0),
-        .cell_llrs        (in_beat_s0.payload),
-        .tile0_write      (tile0_write[l]),
-        .tile0_group      (tile0_group[l]),
-        .tile0_lane       (tile0_lane[l]),
-        .tile0_buffer     (tile0_buffer[l]),
-        .tile0_llr        (tile0_llr[l]),
-        .tile0_read_active(tile0_read_active[l]),
-        .tile0_read_buffer(tile0_read_buffer[l]),
-        .tile0_read_group (tile0_read_group[l]),
-        .tile0_read_data  (tile_read_data[l]),
-        .tile0_busy       (reader_active[l]),
-        .stall            (colrow_stall[l]),
-        .cells_pending    (colrow_cells_pending[l]),
-        .geometry_error   (colrow_geometry_error[l]),
-        .setup_busy       (colrow_setup_busy[l]),
-        .busy             (colrow_busy[l]),
-        .chunk_valid      (colrow_valid[l]),
-        .chunk            (colrow_chunk[l]),
-        .chunk_grant      (colrow_grant[l])
+    logic [GROUP_W-1:0] parity_groups;
+    logic stream_stall;
+    logic [1:0] stream_want;
+    logic [1:0] stream_fire;
+    logic [2*LLR_W-1:0] stream_llr;
+    logic second_stream;
+    logic [CHUNK_W-1:0] second_band;
+    logic [LANE_INDEX_W-1:0] second_lane;
+    logic [$clog2(STRIDED_GROUPS)-1:0] second_group;
+    // the second stream's first parity index is used by the bound checker only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [POS_W-1:0] second_start;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign parity_groups = (cfg_q[l].is_short ? GROUP_W'(GROUPS_SHORT) : GROUP_W'(GROUPS_NORMAL))
+        - cfg_q[l].k_groups;
+
+    mgz_bitdi_colrow #(
+        .STREAM_GROUPS(STRIDED_GROUPS)
+    ) u_colrow (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .frame_start   (start_q),
+        .frame_subslot (subslot_q),
+        .frame_short   (cfg_q[l].is_short),
+        .reorder       (cfg_q[l].reorder),
+        .k_groups      (cfg_q[l].k_groups),
+        .parity_groups (parity_groups),
+        .table_valid   (this_lane && in_beat_s0.kind == LBEAT_TBL),
+        .table_addr    (table_word_s0.addr),
+        .table_data    (table_word_s0.data[20:0]),
+        .cell_valid    (this_lane && write_s0 && column_row_s0),
+        .cell_llrs     (in_beat_s0.payload),
+        .frame_abort   (abort_q),
+        .stall         (colrow_stall[l]),
+        .cells_pending (colrow_cells_pending[l]),
+        .geometry_error(colrow_geometry_error[l]),
+        .setup_busy    (colrow_setup_busy[l]),
+        .busy          (colrow_busy[l]),
+        .stream_stall  (stream_stall),
+        .stream_want   (stream_want),
+        .stream_fire   (stream_fire),
+        .stream_llr    (stream_llr),
+        .second_stream (second_stream),
+        .second_band   (second_band),
+        .second_lane   (second_lane),
+        .second_group  (second_group),
+        .second_start  (second_start),
+        .chunk_valid   (colrow_valid[l]),
+        .chunk         (colrow_chunk[l]),
+        .chunk_grant   (colrow_grant[l])
+    );
+
+    // parity row store, transposer and band readers of both modes
+    mgz_bitdi_parity #(
+        .WAYS         (WAYS),
+        .STREAM_GROUPS(STRIDED_GROUPS)
+    ) u_parity (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .frame_start  (start_q),
+        .frame_drop   (abort_q),
+        .frame_closed (closed_pulse[l]),
+        .frame_subslot(cfg_q[l].subslot),
+        .k_groups     (cfg_q[l].k_groups),
+        .parity_groups(parity_groups),
+        .seq_write    (plan_valid_s1 && plan_s1.par_write && plan_s1.lane == mgz_lane_e'(l)),
+        .seq_first    (plan_s1.par_first),
+        .seq_count    (plan_s1.par_count),
+        .seq_llrs     (plan_s1.par_llrs),
+        .seq_group    (GROUP_W'(plan_s1.par_group)),
+        .seq_lane     (plan_s1.par_lane),
+        .seq_band     (plan_s1.par_band),
+        .second_stream(second_stream),
+        .second_band  (second_band),
+        .second_lane  (second_lane),
+        .second_group (second_group),
+        .stream_want  (stream_want),
+        .stream_fire  (stream_fire),
+        .stream_llr   (stream_llr),
+        .stream_stall (stream_stall),
+        .seq_hold     (parity_hold[l]),
+        .seq_reading  (parity_reading[l]),
+        .seq_read_band(parity_band[l]),
+        .draining     (parity_busy[l]),
+        .chunk_valid  (parity_valid[l]),
+        .chunk        (parity_chunk[l]),
+        .chunk_grant  (parity_grant[l])
     );
   end
 
-  // a closed column-row frame tells its strided tiles once, after its last
+  // a closed frame tells its parity readers once, after its last column-row
   // cell has left the delay line
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
@@ -737,20 +697,22 @@ module mgz_bitdi
     end
   end
 
-  // queue arbitration: natural chunks always go, then frame ends, then tile reads
+  // queue arbitration: natural chunks always go, then frame ends, then split
+  // chunks, then parity; a frame end waits a cycle past its close pulse, when
+  // the parity readers of the closed frame report whether they still drain
   logic [LANES_IN-1:0] close_ready;
 
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
-      close_ready[l] = closer_q[l].pending && !nat_pending[l] && !colrow_busy[l] && (closed_sent_q[l] || !colrow_cells_pending[l])
-          && !(reader_active[l] && reader_all_written[l])
+      close_ready[l] = closer_q[l].pending && closed_sent_q[l] && !nat_pending[l]
+          && !colrow_busy[l] && !parity_busy[l]
           && !(plan_valid_s1 && plan_s1.lane == mgz_lane_e'(l));
     end
   end
 
   always_comb begin
     close_grant = '0;
-    reader_grant = '0;
+    parity_grant = '0;
     colrow_grant = '0;
     queue_push = 1'b0;
     queue_push_chunk = push_nat_chunk_s2;
@@ -765,10 +727,10 @@ module mgz_bitdi
         colrow_grant[0] = 1'b1;
       end else if (colrow_valid[1]) begin
         colrow_grant[1] = 1'b1;
-      end else if (reader_ready[0] && (!reader_ready[1] || !reader_priority_q)) begin
-        reader_grant[0] = 1'b1;
-      end else if (reader_ready[1]) begin
-        reader_grant[1] = 1'b1;
+      end else if (parity_valid[0] && (!parity_valid[1] || !parity_priority_q)) begin
+        parity_grant[0] = 1'b1;
+      end else if (parity_valid[1]) begin
+        parity_grant[1] = 1'b1;
       end
       for (int l = 0; l < LANES_IN; l++) begin
         if (close_grant[l]) begin
@@ -782,9 +744,9 @@ module mgz_bitdi
           queue_push = 1'b1;
           queue_push_chunk = colrow_chunk[l];
         end
-        if (reader_grant[l]) begin
+        if (parity_grant[l]) begin
           queue_push = 1'b1;
-          queue_push_chunk = reader_chunk[l];
+          queue_push_chunk = parity_chunk[l];
         end
       end
     end
@@ -792,9 +754,9 @@ module mgz_bitdi
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reader_priority_q <= 1'b0;
-    end else if (reader_grant != '0) begin
-      reader_priority_q <= reader_grant[0];
+      parity_priority_q <= 1'b0;
+    end else if (parity_grant != '0) begin
+      parity_priority_q <= parity_grant[0];
     end
   end
 
@@ -828,16 +790,5 @@ module mgz_bitdi
       bitdi_regs_err.table_error <= table_error_pulse;
     end
   end
-
-
-  function automatic logic [WAY_W-1:0] residue_add(logic [WAY_W-1:0] residue,
-                                                   logic [BPC_W-1:0] step);
-    logic [WAY_W:0] sum;
-    sum = (WAY_W + 1)'(residue) + (WAY_W + 1)'(step);
-    if (sum >= (WAY_W + 1)'(WAYS)) begin
-      sum = sum - (WAY_W + 1)'(WAYS);
-    end
-    return sum[WAY_W-1:0];
-  endfunction
 
 endmodule

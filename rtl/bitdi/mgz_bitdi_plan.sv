@@ -14,7 +14,6 @@ module mgz_bitdi_plan
     input logic [GROUP_W-1:0] parity_groups,
     input logic [LANE_INDEX_W-1:0] nat_offset,
     input logic [TILE_INDEX_W-1:0] par_group,
-    input logic [WAY_W-1:0] par_residue,
     input logic [LANE_INDEX_W-1:0] par_lane,
     input logic [BAND_W-1:0] par_band,
     output logic [CHUNK_LANES*LLR_W-1:0] nat_rotated,
@@ -24,29 +23,10 @@ module mgz_bitdi_plan
     output logic [SLOT_W-1:0] nat_end,
     output logic [TILE_INDEX_W:0] par_end,
     output logic par_wrap,
-    output logic [TILE_GROUPS-1:0] par_mask_a,
-    output logic [TILE_GROUPS-1:0] par_mask_b,
-    output logic [WAYS*LLR_W-1:0] par_data_a,
-    output logic [WAYS*LLR_W-1:0] par_data_b,
-    output logic [WAY_W-1:0] residue_b,
     output logic [LANE_INDEX_W-1:0] par_lane_b,
-    output logic par_buffer_b,
     output logic [BAND_W-1:0] par_band_b,
     output logic [BAND_W-1:0] par_band_last
 );
-
-  // residues mod WAYS for every group count, built at elaboration
-  typedef logic [WAY_W-1:0] residue_table_t[256];
-
-  function automatic residue_table_t residue_table();
-    residue_table_t table_out;
-    for (int value = 0; value < 256; value++) begin
-      table_out[value] = WAY_W'(value % WAYS);
-    end
-    return table_out;
-  endfunction
-
-  localparam residue_table_t RESIDUE = residue_table();
 
   // natural order: b llrs at offset p of the current chunk, spilling into the next
 
@@ -69,43 +49,11 @@ module mgz_bitdi_plan
   end
 
   // strided parity: llr k of the cell goes to group (g + k) mod Q, lane n or n + 1
-  logic [WAY_W-1:0] q_residue;
-
   assign par_end = (TILE_INDEX_W + 1)'(par_group) + (TILE_INDEX_W + 1)'(bits);
   assign par_wrap = par_end >= (TILE_INDEX_W + 1)'(parity_groups);
-  assign q_residue = RESIDUE[parity_groups];
-  assign residue_b = (par_residue >= q_residue)
-      ? par_residue - q_residue
-      : par_residue + WAY_W'(WAYS) - q_residue;
   assign par_lane_b = (par_lane == LANE_INDEX_W'(CHUNK_LANES - 1)) ? '0 : par_lane + 1'b1;
   assign par_band_b = (par_lane == LANE_INDEX_W'(CHUNK_LANES - 1)) ? par_band + 1'b1 : par_band;
-  assign par_buffer_b = par_band_b[0];
   assign par_band_last = par_wrap ? par_band_b : par_band;
-
-  always_comb begin
-    for (int g = 0; g < TILE_GROUPS; g++) begin
-      par_mask_a[g] = (TILE_INDEX_W + 1)'(g) >= (TILE_INDEX_W + 1)'(par_group)
-          && (TILE_INDEX_W + 1)'(g) < par_end
-          && (TILE_INDEX_W + 1)'(g) < (TILE_INDEX_W + 1)'(parity_groups);
-      par_mask_b[g] = par_wrap
-          && (TILE_INDEX_W + 1)'(g) + (TILE_INDEX_W + 1)'(parity_groups) < par_end;
-    end
-    for (int w = 0; w < WAYS; w++) begin
-      logic [WAY_W:0] index_a;
-      logic [WAY_W:0] index_b;
-      index_a = (WAY_W + 1)'(w) + (WAY_W + 1)'(WAYS) - (WAY_W + 1)'(par_residue);
-      index_b = (WAY_W + 1)'(w) + (WAY_W + 1)'(WAYS) - (WAY_W + 1)'(residue_b);
-      if (index_a >= (WAY_W + 1)'(WAYS)) begin
-        index_a = index_a - (WAY_W + 1)'(WAYS);
-      end
-      if (index_b >= (WAY_W + 1)'(WAYS)) begin
-        index_b = index_b - (WAY_W + 1)'(WAYS);
-      end
-      par_data_a[LLR_W*w+:LLR_W] = llr_at(payload, index_a[WAY_W-1:0]);
-      par_data_b[LLR_W*w+:LLR_W] = llr_at(payload, index_b[WAY_W-1:0]);
-    end
-  end
-
 
   function automatic logic [LLR_W-1:0] llr_at(logic [LBEAT_PAYLOAD_W-1:0] llrs,
                                               logic [WAY_W-1:0] index);

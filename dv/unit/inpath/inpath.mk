@@ -6,15 +6,14 @@ INPATH_RTL := \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \
-  rtl/bitdi/mgz_bitdi_tile.sv \
   rtl/bitdi/mgz_bitdi_plan.sv \
-  rtl/bitdi/mgz_bitdi_reader.sv \
+  rtl/bitdi/mgz_bitdi_rows.sv \
+  rtl/bitdi/mgz_bitdi_parity.sv \
   rtl/bitdi/mgz_bitdi_colrow.sv \
-  rtl/bitdi/mgz_bitdi_strided.sv \
-  rtl/bitdi/mgz_bitdi_column.sv \
   rtl/bitdi/mgz_bitdi.sv
 
-INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv
+INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
+  rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv
 
 # testbench style warnings are not lint findings of the design
 INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

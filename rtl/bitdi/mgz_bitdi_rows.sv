@@ -1,0 +1,260 @@
+module mgz_bitdi_rows
+  import mgz_pkg::*;
+#(
+    parameter  int unsigned WAYS         = 12,
+    localparam int unsigned WORD_LLRS    = 12,
+    localparam int unsigned WORD_W       = WORD_LLRS * LLR_W,
+    localparam int unsigned DEPTH        = 288,
+    localparam int unsigned ADDR_W       = $clog2(DEPTH),
+    localparam int unsigned LANE_INDEX_W = $clog2(CHUNK_LANES),
+    localparam int unsigned COUNT_W      = $clog2(WAYS + 1),
+    localparam int unsigned POSITION_W   = 13
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic [GROUP_W-1:0] parity_groups,
+    input logic in_valid,
+    input logic [COUNT_W-1:0] in_count,
+    input logic [WAYS*LLR_W-1:0] in_llrs,
+    input logic [GROUP_W-1:0] in_group,
+    input logic [LANE_INDEX_W-1:0] in_lane,
+    input logic [CHUNK_W-1:0] in_band,
+    input logic in_held,
+    input logic flush,
+    output logic idle,
+    output logic [POSITION_W-1:0] written,
+    input logic [1:0] rd_en,
+    input logic [1:0][ADDR_W-1:0] rd_addr,
+    output logic [1:0][WORD_W-1:0] rd_data
+);
+
+  localparam int unsigned SLOT_WORDS = CHUNK_LANES * 6;
+  localparam int unsigned WINDOW = 2 * WORD_LLRS;
+
+  // word index and offset of every group, built at elaboration
+  typedef logic [7:0] split_table_t[256];
+
+  function automatic split_table_t split_table();
+    split_table_t table_out;
+    for (int value = 0; value < 256; value++) begin
+      table_out[value] = {4'(value / WORD_LLRS), 4'(value % WORD_LLRS)};
+    end
+    return table_out;
+  endfunction
+
+  localparam split_table_t SPLIT = split_table();
+
+  // word being filled, with the place it goes to
+  typedef struct packed {
+    logic valid;
+    logic [LANE_INDEX_W-1:0] lane;
+    logic [CHUNK_W-1:0] band;
+    logic [3:0] word;
+    logic held;
+  } stage_t;
+
+  // a completed word on its way to a bank
+  typedef struct packed {
+    logic valid;
+    logic [LANE_INDEX_W-1:0] lane;
+    logic [CHUNK_W-1:0] band;
+    logic [3:0] word;
+    logic held;
+  } write_t;
+
+  stage_t stage_q;
+  logic [WORD_W-1:0] stage_data_q;
+  write_t write_q[2];
+  logic [WORD_W-1:0] write_data_q[2];
+
+  // beat placement
+  logic [3:0] offset;
+  logic [3:0] word;
+  logic [GROUP_W-1:0] remaining;
+  logic lane_end;
+  logic [COUNT_W-1:0] part_a;
+  logic [4:0] fill_end;
+  logic complete_first;
+  logic complete_second;
+  logic [WINDOW*LLR_W-1:0] window;
+  logic [WORD_W-1:0] part_b;
+
+  assign offset = SPLIT[in_group][3:0];
+  assign word = SPLIT[in_group][7:4];
+  assign remaining = parity_groups - in_group;
+  assign lane_end = GROUP_W'(in_count) >= remaining;
+  assign part_a = lane_end ? COUNT_W'(remaining) : in_count;
+  assign fill_end = 5'(offset) + 5'(part_a);
+  assign complete_first = fill_end >= 5'(WORD_LLRS) || lane_end;
+  assign complete_second = lane_end && fill_end > 5'(WORD_LLRS);
+
+  always_comb begin
+    for (int e = 0; e < WINDOW; e++) begin
+      logic [5:0] source;
+      source = 6'(e) - 6'(offset);
+      if (5'(e) >= 5'(offset) && source < 6'(part_a)) begin
+        window[LLR_W*e+:LLR_W] = llr_at(in_llrs, source);
+      end else if (e < WORD_LLRS) begin
+        window[LLR_W*e+:LLR_W] = stage_data_q[LLR_W*e+:LLR_W];
+      end else begin
+        window[LLR_W*e+:LLR_W] = '0;
+      end
+    end
+    for (int e = 0; e < WORD_LLRS; e++) begin
+      part_b[LLR_W*e+:LLR_W] = llr_at(in_llrs, 6'(e) + 6'(part_a));
+    end
+  end
+
+  // staging word and completed words
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+      write_q[0] <= '0;
+      write_q[1] <= '0;
+    end else begin
+      write_q[0].valid <= 1'b0;
+      write_q[1].valid <= 1'b0;
+      if (clear) begin
+        stage_q <= '0;
+      end else if (in_valid) begin
+        if (complete_first) begin
+          write_q[0].valid <= 1'b1;
+          write_q[0].lane <= in_lane;
+          write_q[0].band <= in_band;
+          write_q[0].word <= word;
+          write_q[0].held <= in_held;
+        end
+        if (complete_second) begin
+          write_q[1].valid <= 1'b1;
+          write_q[1].lane <= in_lane;
+          write_q[1].band <= in_band;
+          write_q[1].word <= word + 1'b1;
+          write_q[1].held <= in_held;
+        end
+        if (lane_end) begin
+          stage_q.valid <= in_count != part_a;
+          stage_q.word  <= '0;
+          stage_q.held  <= in_held;
+          if (in_lane == LANE_INDEX_W'(CHUNK_LANES - 1)) begin
+            stage_q.lane <= '0;
+            stage_q.band <= in_band + 1'b1;
+          end else begin
+            stage_q.lane <= in_lane + 1'b1;
+            stage_q.band <= in_band;
+          end
+        end else begin
+          stage_q.valid <= fill_end != 5'(WORD_LLRS);
+          stage_q.lane  <= in_lane;
+          stage_q.band  <= in_band;
+          stage_q.held  <= in_held;
+          stage_q.word  <= (fill_end >= 5'(WORD_LLRS)) ? word + 1'b1 : word;
+        end
+      end else if (flush && stage_q.valid) begin
+        // a stream that stops inside a word writes its part of it
+        stage_q.valid <= 1'b0;
+        write_q[0].valid <= 1'b1;
+        write_q[0].lane <= stage_q.lane;
+        write_q[0].band <= stage_q.band;
+        write_q[0].word <= stage_q.word;
+        write_q[0].held <= stage_q.held;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      write_data_q[0] <= window[0+:WORD_W];
+      write_data_q[1] <= window[WORD_W+:WORD_W];
+      if (lane_end) begin
+        stage_data_q <= part_b;
+      end else if (fill_end >= 5'(WORD_LLRS)) begin
+        stage_data_q <= window[WORD_W+:WORD_W];
+      end else begin
+        stage_data_q <= window[0+:WORD_W];
+      end
+    end else if (flush) begin
+      write_data_q[0] <= stage_data_q;
+    end
+  end
+
+  // word k of lane n goes to bank (n + k) mod 2, so two words completed by
+  // one beat never meet in a bank
+  logic [1:0] bank_write;
+  logic [ADDR_W-1:0] bank_addr[2];
+  logic [WORD_W-1:0] bank_data[2];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_write[b] = 1'b0;
+      bank_addr[b]  = '0;
+      bank_data[b]  = write_data_q[0];
+      for (int w = 0; w < 2; w++) begin
+        if (write_q[w].valid && (write_q[w].lane[0] ^ write_q[w].word[0]) == 1'(b)) begin
+          bank_write[b] = 1'b1;
+          bank_addr[b]  = word_address(write_q[w].lane, write_q[w].band[0], write_q[w].word[3:1], write_q[w].held);
+          bank_data[b]  = write_data_q[w];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    mgz_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (bank_write[b]),
+        .wr_addr(bank_addr[b]),
+        .wr_data(bank_data[b]),
+        .rd_en  (rd_en[b]),
+        .rd_addr(rd_addr[b]),
+        .rd_data(rd_data[b])
+    );
+  end
+
+  // position of the last word written, seen by the reader a cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+    end else if (clear) begin
+      written <= '0;
+    end else if (write_q[1].valid) begin
+      written <= word_position(write_q[1].lane, write_q[1].band, write_q[1].word);
+    end else if (write_q[0].valid) begin
+      written <= word_position(write_q[0].lane, write_q[0].band, write_q[0].word);
+    end
+  end
+
+  assign idle = !write_q[0].valid && !write_q[1].valid;
+
+  function automatic logic [LLR_W-1:0] llr_at(logic [WAYS*LLR_W-1:0] llrs, logic [5:0] index);
+    logic [LLR_W-1:0] result;
+    result = '0;
+    for (int k = 0; k < WAYS; k++) begin
+      if (index == 6'(k)) begin
+        result = llrs[LLR_W*k+:LLR_W];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] word_address(logic [LANE_INDEX_W-1:0] lane, logic odd_band,
+                                                     logic [2:0] word_pair, logic held);
+    logic [ADDR_W-1:0] base;
+    base = ADDR_W'(lane) * ADDR_W'(6) + ADDR_W'(word_pair);
+    if (held) begin
+      return base + ADDR_W'(3);
+    end
+    return odd_band ? base + ADDR_W'(SLOT_WORDS) : base;
+  endfunction
+
+  function automatic logic [POSITION_W-1:0] word_position(logic [LANE_INDEX_W-1:0] lane,
+                                                         logic [CHUNK_W-1:0] band,
+                                                         logic [3:0] word_index);
+    return POSITION_W'(band) * POSITION_W'(CHUNK_LANES * WORD_LLRS)
+        + POSITION_W'(lane) * POSITION_W'(WORD_LLRS) + POSITION_W'(word_index);
+  endfunction
+
+endmodule
