@@ -139,7 +139,9 @@ Bands are read block by block. Block ``k`` of a band is word ``k`` of its 24
 lanes, read two lanes a cycle (lanes ``2m`` and ``2m + 1`` are always in
 different banks) into one half of a double-buffered transposer of 24 by 12
 LLRs. Chunk ``(c, 12k + w)`` is column ``w`` of the block, and the full half
-sends one chunk a cycle to the chunk queue while the other half fills. A block
+sends one chunk a cycle to the chunk queue while the other half fills. Only
+the columns with ``12k + w < Q`` are sent, so the padding of a lane's last
+word never reaches the pool. A block
 is read only after the writer has written word ``k`` of the band's last lane,
 counted from the cycle after the RAM write, so a read never meets the write of
 its own word.
@@ -149,6 +151,20 @@ block of band ``c`` is held at the input. The reader needs ``12 * ceil(Q /
 12)`` cycles for a band, which the writer fills in ``24 * Q / b`` cycles, at
 most 0.92 of that time (``b = 12``, ``Q = 13``), so this guard holds the input
 only while the pool holds the chunk queue.
+
+The guard also spans the frames of one lane. When a frame closes, its last
+bands and its held band may still be unread. The next frame of the lane writes
+no parity word until the closed frame's last parity chunk has left the
+transposer, and its first column-row cell waits for the closed frame's end
+marker. The closed frame has at most two bands and the held band left to read,
+about 220 cycles at pool rate. A sequential-mode frame's first parity LLR
+follows its header, 64 table words and at least 1,350 cycles of information
+bits, so there the wait holds the input only while the pool holds the chunk
+queue. A column-row frame whose parity column starts at its first row (16APSK
+3/4 normal, for example) has its first parity LLR 65 cycles after its header,
+and it can hold the input for up to about 150 cycles when it follows a frame of
+the same lane whose parity is still being read. This is listed in
+:doc:`known_issues`.
 
 In column-row mode at most two columns hold parity, and each of them is a
 stream of one parity index a row. The column that holds position ``K`` uses
@@ -173,8 +189,12 @@ lane. The tags (subslot, group, chunk and lane mask) stay in flops and are
 matched in one lookup stage, and the 144-bit data of each entry lies in a RAM
 indexed by entry. The lookup issues the read of the matched entry, and the
 update stage merges the piece into the data read and writes the whole entry
-back, or sends the chunk to the queue when it is complete. This is a
-read-modify-write with one cycle between read and write. When the lookup reads
+back, or sends the chunk to the queue when it is complete. A piece that
+matches no tag takes a free entry in the lookup stage, and the entry and its
+tag count as taken from the next cycle on, so the next piece of the same chunk,
+one cycle later, finds it. The drain sends one piece a cycle, so two pieces
+never meet in one lookup. This is a read-modify-write with one cycle between
+read and write. When the lookup reads
 the entry that the update writes in the same cycle, the RAM returns the old
 word, so the update takes the merged word it wrote instead. No other hazard
 exists, because a read is used one cycle after it is issued and written back

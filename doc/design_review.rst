@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added cases
-R-15 to R-18. Each row gives the case that failed on the plan, its severity,
+R-15 to R-18. The bit deinterleaver's move of its parity tiles and boundary
+store into RAM was reviewed the same way and added R-19 to R-21. Each row gives the case that failed on the plan, its severity,
 the fix now in the specification, and the test or run that covers it. A
 covering test marked *planned* does not exist yet and is listed in
 :doc:`known_issues`.
@@ -182,3 +183,32 @@ covering test marked *planned* does not exist yet and is listed in
        group, the final entry ends a layer, the layer degree fits) and a
        violation ends the frame with a table error.
      - ``test-decoder`` cases R-18 and R-18_next
+   * - R-19
+     - Two column-row 8PSK 3/5 normal frames back to back on one lane, with the
+       chunk queue held at the first frame's close: the first frame's held
+       band and last bands are still unread when the second frame's streams
+       write the same row-store addresses, so the first frame's chunks carry
+       the second frame's LLRs.
+     - data corruption
+     - A frame's parity words wait until the lane's closed frame has sent its
+       last parity chunk, and its first column-row cell waits for that
+       frame's end marker.
+     - ``test-inpath`` scenario ``colrow_back_to_back`` (pool held at every
+       close)
+   * - R-20
+     - Two pieces of one split chunk reach the boundary store in consecutive
+       cycles (16 columns, twists 5 and 0, ``R mod 24 = 18``). If the first
+       piece's tag were set only in the update stage, the second would miss
+       it, take a second entry, and neither would complete.
+     - data loss
+     - A new entry is taken in the lookup stage and counts as taken, with its
+       tag, for the next lookup; the drain sends one piece a cycle.
+     - ``test-inpath`` scenario ``column_row_pieces``, with the checker's
+       empty-store assertion at every column-row end marker
+   * - R-21
+     - With ``Q`` not a multiple of 12 the last block of a band has padding
+       columns, which would write groups past the frame.
+     - minor
+     - Only columns with ``12k + w < Q`` are sent.
+     - ``test-inpath`` runs with ``Q`` of 5, 9, 12, 18, 20 and 25 and the
+       bench's check that every chunk address is expected

@@ -315,11 +315,15 @@ module mgz_bitdi
   assign queue_room = queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_MARGIN);
   // a lane's next frame waits until its column-row cells have left the delay
   // line, so the new tables never meet an old cell, and a column-row close
-  // waits until the geometry check has seen every column word
+  // waits until the geometry check has seen every column word. The first
+  // column-row cell of a frame waits for the end marker of the lane's frame
+  // before it, so every piece that the column-row unit still holds at a close
+  // belongs to the closing frame.
   assign stall_s0 = !queue_room || hazard_s0 || (closes_s0 && closer_q[lane_s0].pending)
       || (colrow_stall != '0)
       || (in_beat_s0.kind == LBEAT_HDR && colrow_cells_pending[lane_s0])
-      || (closes_s0 && column_row_s0 && colrow_setup_busy[lane_s0]);
+      || (closes_s0 && column_row_s0 && colrow_setup_busy[lane_s0])
+      || (write_s0 && column_row_s0 && closer_q[lane_s0].pending);
   assign advance_s0 = in_valid_s0 && !stall_s0;
 
   // next lane position
