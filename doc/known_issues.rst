@@ -9,8 +9,16 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. Two reach checks of ``make
-formal``, which is not part of CI, fail:
+One test of ``make test`` fails:
+
+- ``test-inpath colrow_back_to_back-38``: a column-row 16APSK 3/4 normal frame,
+  whose parity column starts at its first row, follows two 8PSK 3/5 normal
+  frames on the same lane at full pool rate. Its first cells wait about 90
+  cycles for the previous frame's held band and last parity band to be read,
+  because both frames share the lane's parity readers and band slots. The run
+  is kept out of ``sim-inpath``, which the mutant runs use.
+
+Two reach checks of ``make formal``, which is not part of CI, fail:
 
 - ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
   reach a frame that waits on the previous frame's write, so the hazard
@@ -41,8 +49,6 @@ waived; each other one is a gap in its bench that needs a new test.
   and no test sees a difference after a reset.
 - ``mutant M26``: the reset value of the Chien search's fail flag is
   inverted, and no test sees a difference after a reset.
-- ``mutant M15``: the column-row setup-busy term becomes an and; the bench
-  never has a cell arrive during the column setup.
 - ``mutant M17``: the reset value of the decoder's convergence accumulator is
   inverted, and no test sees a difference after a reset.
 - ``mutant M20``: the reset value of the decoder's hard-decision-done pulse is
@@ -73,10 +79,10 @@ These do not fail a test today.
 - The converged-frame squash that restarts the frame behind it is not reached
   by the decoder bench, because it needs an iteration shorter than the
   convergence-result latency.
-- The bit deinterleaver's guards against overwriting a parity band before it
-  is read, its column-row slot-full stall and the four-cycle hold of a lane's
-  next header are never triggered by its bench. A column-row column whose two
-  run ends fall in consecutive rows may stall the input for a cycle.
+- The bit deinterleaver's column-row slot-full stall is not reached by its
+  bench. The input stops with the chunk queue, which also stops the drain, so
+  the columns cannot get a whole row of chunks ahead of the drain; the stall
+  stays as a guard.
 - The BCH decoder's check of a Berlekamp-Massey length above ``t`` cannot be
   told apart by a test, because such frames also fail the root count, and a
   locator whose degree is below its length cannot come from a received word.
@@ -122,8 +128,10 @@ Features not built yet
   table words.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
-- The bit deinterleaver keeps its parity tiles, accumulators and boundary
-  store in flops (about 192,000), because the PDK's macros have no write mask.
+- The bit deinterleaver keeps the data of its column-row boundary store in
+  flops (13,824), although the plan puts it in RAM, and its column gathers and
+  slots in flops by design; the unit has 60,508 flops (``make synth-bitdi``),
+  not the tenth of the earlier 192,000 that was asked for.
 - The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and

@@ -14,6 +14,7 @@ module mgz_bitdi_chk
     input mgz_chunk_t queue_push_chunk,
     input logic [QUEUE_COUNT_W-1:0] queue_count,
     input logic [1:0] store_refused,
+    input logic [1:0] store_left,
     input logic skid_valid,
     input logic in_valid,
     input logic [1:0] out_count_0,
@@ -78,6 +79,10 @@ module mgz_bitdi_chk
      bitdi_regs_err.sat_protocol, bitdi_regs_err.sat_drop, bitdi_regs_err.refused_write} == '0)
   else $error("bit deinterleaver raised an error cause it does not own");
 
+  // every piece of a frame that ends well has found its other part
+  assert property (@(posedge clk) disable iff (!rst_n) store_left == '0)
+  else $error("column-row boundary store not empty at a frame's end marker");
+
   // a split chunk always finds its boundary store entry or a free one
   assert property (@(posedge clk) disable iff (!rst_n) store_refused == '0)
   else $error("column-row boundary store full");
@@ -101,6 +106,10 @@ bind mgz_bitdi mgz_bitdi_chk #(
           && !g_colrow[1].u_colrow.hit && !g_colrow[1].u_colrow.free_found,
       g_colrow[0].u_colrow.merge_valid_q && !g_colrow[0].u_colrow.piece_whole
           && !g_colrow[0].u_colrow.hit && !g_colrow[0].u_colrow.free_found
+    }),
+    .store_left({
+      close_grant[1] && closer_q[1].kind == mgz_pkg::CHUNK_END_OK && g_colrow[1].u_colrow.store_valid_q != '0,
+      close_grant[0] && closer_q[0].kind == mgz_pkg::CHUNK_END_OK && g_colrow[0].u_colrow.store_valid_q != '0
     }),
     .skid_valid(skid_valid_q),
     .in_valid(in_valid_s0),

@@ -141,7 +141,6 @@ module mgz_bitdi_colrow
   logic setup_role1_p3;
   logic setup_beyond_p3;
   logic [ROW_W-1:0] setup_parity_row_p3;
-  logic [POS_W-1:0] setup_offset_p3;
   logic [POS_W-1:0] info_bits;
   logic table_column;
   logic [TWORD_W-1:0] table_column_index;
@@ -189,7 +188,6 @@ module mgz_bitdi_colrow
       setup_role1_p3 <= setup_base_p2 > info_bits && setup_base_p2 <= info_bits + POS_W'(rows_q);
       setup_beyond_p3 <= setup_base_p2 > info_bits + POS_W'(rows_q);
       setup_parity_row_p3 <= (setup_base_p2 <= info_bits) ? ROW_W'(info_bits - setup_base_p2) : '0;
-      setup_offset_p3 <= setup_base_p2 - info_bits;
     end
     if (setup_valid_p3) begin
       setup_column_p4 <= setup_column_p3;
@@ -252,12 +250,15 @@ module mgz_bitdi_colrow
   logic stream_error_q;
   logic second_stream_q;
   logic divide_busy_q;
+  logic divide_second_q;
   logic [4:0] divide_count_q;
   logic [POS_W-1:0] divide_quotient_q;
-  logic [GROUP_W-1:0] divide_rest_q;
+  logic [ROW_W-1:0] divide_rest_q;
+  logic [ROW_W-1:0] divisor_q;
   logic [POS_W-1:0] second_start_q;
   logic setup_in_frame_p3;
-  logic [GROUP_W:0] divide_trial;
+  logic [ROW_W:0] divide_trial;
+  logic [POS_W-1:0] second_offset;
   logic [8+RECIP_24_SHIFT-1:0] lane_scaled;
   logic [CHUNK_W-1:0] lane_band;
   logic [2:0] divide_settle_q;
@@ -267,6 +268,7 @@ module mgz_bitdi_colrow
 
   assign setup_in_frame_p3 = setup_valid_p3 && (COLUMN_W + 1)'(setup_column_p3) < columns_q;
   assign divide_trial = {divide_rest_q, divide_quotient_q[POS_W-1]};
+  assign second_offset = (divide_rest_q == '0) ? POS_W'(rows_q) : POS_W'(rows_q - divide_rest_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,9 +277,11 @@ module mgz_bitdi_colrow
       stream_error_q <= 1'b0;
       second_stream_q <= 1'b0;
       divide_busy_q <= 1'b0;
+      divide_second_q <= 1'b0;
       divide_count_q <= '0;
       divide_quotient_q <= '0;
       divide_rest_q <= '0;
+      divisor_q <= '0;
       second_start_q <= '0;
     end else if (frame_start) begin
       role0_q <= '0;
@@ -286,6 +290,36 @@ module mgz_bitdi_colrow
       second_stream_q <= 1'b0;
       divide_busy_q <= 1'b0;
     end else begin
+      // the second stream starts at the next column boundary after K, at
+      // parity index rows - (K mod rows); both divisions run as soon as the
+      // row count is known, far ahead of the first cell
+      if (table_valid && table_addr == TWORD_W'(TW_ROWS)) begin
+        divide_busy_q <= 1'b1;
+        divide_second_q <= 1'b0;
+        divide_count_q <= 5'(POS_W);
+        divide_quotient_q <= info_bits;
+        divide_rest_q <= '0;
+        divisor_q <= table_data[ROW_W-1:0];
+      end else if (divide_busy_q && divide_count_q != '0) begin
+        // restoring division, one quotient bit a cycle
+        divide_count_q <= divide_count_q - 1'b1;
+        if (divide_trial >= (ROW_W + 1)'(divisor_q)) begin
+          divide_rest_q <= ROW_W'(divide_trial - (ROW_W + 1)'(divisor_q));
+          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b1};
+        end else begin
+          divide_rest_q <= ROW_W'(divide_trial);
+          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b0};
+        end
+      end else if (divide_busy_q && !divide_second_q) begin
+        divide_second_q <= 1'b1;
+        divide_count_q <= 5'(POS_W);
+        divide_quotient_q <= second_offset;
+        divide_rest_q <= '0;
+        divisor_q <= ROW_W'(parity_groups);
+        second_start_q <= second_offset;
+      end else if (divide_busy_q) begin
+        divide_busy_q <= 1'b0;
+      end
       if (setup_in_frame_p3 && reorder) begin
         role0_q[setup_column_p3] <= setup_role0_p3;
         role1_q[setup_column_p3] <= setup_role1_p3;
@@ -297,25 +331,6 @@ module mgz_bitdi_colrow
         end
         if (setup_role1_p3) begin
           second_stream_q <= 1'b1;
-          second_start_q <= setup_offset_p3;
-          divide_busy_q <= 1'b1;
-          divide_count_q <= 5'(POS_W);
-          divide_quotient_q <= setup_offset_p3;
-          divide_rest_q <= '0;
-        end
-      end else if (divide_busy_q) begin
-        // restoring division of the second stream's first parity index by Q,
-        // one quotient bit a cycle while the table set is still loading
-        divide_count_q <= divide_count_q - 1'b1;
-        if (divide_trial >= (GROUP_W + 1)'(parity_groups)) begin
-          divide_rest_q <= GROUP_W'(divide_trial - (GROUP_W + 1)'(parity_groups));
-          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b1};
-        end else begin
-          divide_rest_q <= GROUP_W'(divide_trial);
-          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b0};
-        end
-        if (divide_count_q == 5'd1) begin
-          divide_busy_q <= 1'b0;
         end
       end
     end
@@ -483,7 +498,9 @@ module mgz_bitdi_colrow
   end
 
   // an occupied slot stalls even in the cycle that drains it, which keeps the
-  // drain arbiter and the boundary store off the input ready path
+  // drain arbiter and the boundary store off the input ready path. A run end
+  // in the row before the final row leaves the end slot full, so the final
+  // piece then takes the chunk slot.
   always_comb begin
     stall = 1'b0;
     for (int c = 0; c < COLUMNS; c++) begin
@@ -491,7 +508,7 @@ module mgz_bitdi_colrow
         stall = 1'b1;
       end
       if (column_write[c] && !column_chunk_end[c] && (column_run_end[c] || column_final[c])
-          && end_slot_valid_q[c]) begin
+          && end_slot_valid_q[c] && slot_valid_q[c]) begin
         stall = 1'b1;
       end
     end
@@ -546,6 +563,8 @@ module mgz_bitdi_colrow
         end else if (column_write[c] && advance) begin
           if (column_chunk_end[c]) begin
             slot_valid_q[c] <= 1'b1;
+          end else if ((column_run_end[c] || column_final[c]) && end_slot_valid_q[c]) begin
+            slot_valid_q[c] <= 1'b1;
           end else if (column_run_end[c] || column_final[c]) begin
             end_slot_valid_q[c] <= 1'b1;
           end
@@ -580,7 +599,8 @@ module mgz_bitdi_colrow
           end
         end
         gather_q[c] <= column_data[c];
-        if (!column_parity[c] && column_chunk_end[c]) begin
+        if (!column_parity[c] && (column_chunk_end[c]
+            || ((column_run_end[c] || column_final[c]) && end_slot_valid_q[c]))) begin
           slot_q[c].subslot <= subslot_q;
           slot_q[c].place <= place_q[c];
           slot_q[c].first <= first_q[c];

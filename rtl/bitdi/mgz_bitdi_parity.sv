@@ -224,8 +224,44 @@ module mgz_bitdi_parity
   logic [1:0][ADDR_W-1:0] read_addr;
   logic [1:0][WORD_W-1:0] read_data[STREAMS];
   logic [WAYS*LLR_W-1:0] first_llrs;
+  logic [STREAMS-1:0] store_idle;
 
-  assign first_llrs = seq_write ? seq_llrs : (WAYS * LLR_W)'(stream_llr[0+:LLR_W]);
+  // column-row stream writes are registered on their way to the row stores,
+  // which keeps the column unit's update logic off the word assembly; the
+  // close's flush follows them by the same cycle
+  typedef struct packed {
+    logic valid;
+    logic [LLR_W-1:0] llr;
+    logic [GROUP_W-1:0] group;
+    logic [LANE_INDEX_W-1:0] lane;
+    logic [CHUNK_W-1:0] band;
+    logic held;
+  } stream_write_t;
+
+  stream_write_t stream_write_q[STREAMS];
+  logic flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_write_q[0] <= '0;
+      stream_write_q[1] <= '0;
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= frame_closed && frame_q.shared && !frame_drop;
+      for (int s = 0; s < STREAMS; s++) begin
+        stream_write_q[s].valid <= stream_fire[s] && !frame_start && !frame_drop;
+        stream_write_q[s].llr <= stream_llr[LLR_W*s+:LLR_W];
+        stream_write_q[s].group <= GROUP_W'(current[s].group);
+        stream_write_q[s].lane <= current[s].lane;
+        stream_write_q[s].band <= current[s].band;
+        stream_write_q[s].held <= to_held[s];
+      end
+    end
+  end
+
+  assign first_llrs = seq_write ? seq_llrs : (WAYS * LLR_W)'(stream_write_q[0].llr);
+  assign store_idle[0] = rows_idle[0] && !stream_write_q[0].valid && !flush_q;
+  assign store_idle[1] = rows_idle[1] && !stream_write_q[1].valid;
 
   mgz_bitdi_rows #(
       .WAYS(WAYS)
@@ -234,14 +270,14 @@ module mgz_bitdi_parity
       .rst_n        (rst_n),
       .clear        (frame_start || frame_drop),
       .parity_groups(parity_groups),
-      .in_valid     (seq_write || stream_fire[0]),
+      .in_valid     (seq_write || stream_write_q[0].valid),
       .in_count     (seq_write ? seq_count : COUNT_W'(1)),
       .in_llrs      (first_llrs),
-      .in_group     (seq_write ? seq_group : GROUP_W'(current[0].group)),
-      .in_lane      (seq_write ? seq_lane : current[0].lane),
-      .in_band      (seq_write ? seq_band : current[0].band),
-      .in_held      (!seq_write && to_held[0]),
-      .flush        (frame_closed && frame_q.shared),
+      .in_group     (seq_write ? seq_group : stream_write_q[0].group),
+      .in_lane      (seq_write ? seq_lane : stream_write_q[0].lane),
+      .in_band      (seq_write ? seq_band : stream_write_q[0].band),
+      .in_held      (!seq_write && stream_write_q[0].held),
+      .flush        (flush_q),
       .idle         (rows_idle[0]),
       .written      (rows_written[0]),
       .rd_en        (read_enable[0]),
@@ -256,13 +292,13 @@ module mgz_bitdi_parity
       .rst_n        (rst_n),
       .clear        (frame_start || frame_drop),
       .parity_groups(parity_groups),
-      .in_valid     (stream_fire[1]),
+      .in_valid     (stream_write_q[1].valid),
       .in_count     (1'b1),
-      .in_llrs      (stream_llr[LLR_W+:LLR_W]),
-      .in_group     (GROUP_W'(current[1].group)),
-      .in_lane      (current[1].lane),
-      .in_band      (current[1].band),
-      .in_held      (to_held[1]),
+      .in_llrs      (stream_write_q[1].llr),
+      .in_group     (stream_write_q[1].group),
+      .in_lane      (stream_write_q[1].lane),
+      .in_band      (stream_write_q[1].band),
+      .in_held      (stream_write_q[1].held),
       .flush        (1'b0),
       .idle         (rows_idle[1]),
       .written      (rows_written[1]),
@@ -300,9 +336,9 @@ module mgz_bitdi_parity
       threshold[s] = POSITION_W'(source_q[s].band) * POSITION_W'(CHUNK_LANES * WORD_LLRS)
           + POSITION_W'((CHUNK_LANES - 1) * WORD_LLRS) + POSITION_W'(source_q[s].block);
       block_ready[s] = source_q[s].active && (rows_written[s] >= threshold[s]
-          || (source_q[s].all_written && rows_idle[s]));
+          || (source_q[s].all_written && store_idle[s]));
     end
-    block_ready[HELD] = source_q[HELD].active && rows_idle[0] && rows_idle[1];
+    block_ready[HELD] = source_q[HELD].active && store_idle[0] && store_idle[1];
     fill_start = !fill_busy_q && !half_full_q[fill_half_q] && block_ready != '0;
     fill_pick = block_ready[0] ? 2'd0 : block_ready[1] ? 2'd1 : 2'(HELD);
   end
@@ -357,7 +393,7 @@ module mgz_bitdi_parity
         held_pending_q <= 1'b0;
       end else if (frame_closed && held_used_q) begin
         held_pending_q <= 1'b1;
-      end else if (held_pending_q && rows_idle[0] && rows_idle[1] && !source_q[HELD].active) begin
+      end else if (held_pending_q && store_idle[0] && store_idle[1] && !source_q[HELD].active) begin
         held_pending_q <= 1'b0;
         source_q[HELD] <= '{
             active: 1'b1,
@@ -535,7 +571,7 @@ module mgz_bitdi_parity
   assign draining = closed_q;
   assign busy = source_q[0].active || source_q[1].active || source_q[HELD].active
       || held_pending_q || fill_busy_q || capture_q || capture_last_q || half_full_q != '0
-      || rows_idle != '1;
+      || store_idle != '1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

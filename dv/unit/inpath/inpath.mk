@@ -21,7 +21,11 @@ INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 
 # scenario:seed:plusargs; no_stall=1 runs hold the pool ready and require one
 # cell every cycle, idle=N runs keep the checkers armed over N cycles of the
-# reset state before the first beat, and reset_mid resets in mid-traffic
+# reset state before the first beat, and reset_mid resets in mid-traffic;
+# close_hold=N holds the pool for N cycles at every frame close, and
+# expect_stall names the guards a run must reach (1 parity band guard, 2
+# column-row slot-full stall, 4 header held for a lane's last cells, 8 close
+# held for the column setup)
 INPATH_RUNS := \
   qpsk_seq:1:+no_stall=1 \
   qpsk_par:2:+no_stall=1 \
@@ -43,7 +47,19 @@ INPATH_RUNS := \
   reset_idle:18:+idle=3000+ready=70 \
   reset_idle:19:+idle=3000+no_stall=1 \
   reset_mid:20:+no_stall=1 \
-  reset_mid:21:+ready=60+hold=3000+gap=10
+  reset_mid:21:+ready=60+hold=3000+gap=10 \
+  colrow_back_to_back:30:+close_hold=600+expect_stall=4 \
+  column_row_pieces:31:+no_stall=1 \
+  column_row_pieces:39:+ready=50+hold=2000+gap=5 \
+  column_row_run_ends:32:+no_stall=1 \
+  colrow_setup_close:33:+no_stall=1+expect_stall=8 \
+  parity_guard:34:+ready=45+expect_stall=1
+
+# runs that fail today and are listed in the known issues; they run in
+# test-inpath only, so that the mutant runs in the simulator never count a
+# failure that is already there as a kill
+INPATH_KNOWN_RUNS := \
+  colrow_back_to_back:38:+no_stall=1
 
 .PHONY: test-inpath lint-inpath
 
@@ -55,7 +71,7 @@ $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpat
 
 test-inpath: $(INPATH_OUT)/obj/Vtb_inpath
 	@passed=0; failed=0; \
-	for run in $(INPATH_RUNS); do \
+	for run in $(INPATH_RUNS) $(INPATH_KNOWN_RUNS); do \
 	  IFS=: read -r scenario seed args <<<"$$run"; \
 	  name=$$scenario-$$seed; dir=$(INPATH_OUT)/$$name; \
 	  if ! python3 $(INPATH_DIR)/inpath_ref.py $$scenario $$dir --seed $$seed > $$dir.log 2>&1 \

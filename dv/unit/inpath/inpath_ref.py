@@ -353,6 +353,50 @@ def scenario(name, rng):
                        twists=rng.integers(0, 5400, 12), demux=rng.permutation(12)))
         f.append(Frame(rng, 0, 5, "qam4096", 0, 150, False, mode=1, columns=24,
                        twists=rng.integers(0, 2700, 24), demux=rng.permutation(24)))
+    elif name == "colrow_back_to_back":
+        # two 8PSK 3/5 frames with a held band, then a frame whose parity column
+        # starts at its first row, all on one lane
+        f.append(Frame(rng, 0, 1, "8psk", 0, 108, True, mode=1, columns=3, demux=[2, 0, 1]))
+        f.append(Frame(rng, 0, 2, "8psk", 0, 108, True, mode=1, columns=3, demux=[1, 2, 0]))
+        f.append(Frame(rng, 0, 3, "16apsk", 0, 135, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
+        f.append(Frame(rng, 1, 4, "qam64", 1, 30, False))
+    elif name == "column_row_pieces":
+        # 16 columns of 4,050 rows: column 1 starts 18 lanes into a chunk, and
+        # twist 5 on column 0 ends its run one row before column 1's start
+        # piece completes
+        twists = [5] + [0] * 15
+        f.append(Frame(rng, 1, 1, "qam256", 0, 120, False, mode=1, columns=16, twists=twists))
+        twists = [5, 0, 11, 0, 3, 17, 0, 0, 23, 1, 0, 0, 5, 0, 2, 0]
+        f.append(Frame(rng, 1, 2, "qam256", 0, 90, False, mode=1, columns=16, twists=twists,
+                       demux=rng.permutation(16)))
+        f.append(Frame(rng, 0, 3, "qam16", 1, 30, False))
+    elif name == "column_row_run_ends":
+        # a twist of rows - 1 puts a column's run end and its final row in
+        # consecutive rows
+        # consecutive rows, all on one lane so that no other beat falls between
+        f.append(Frame(rng, 1, 1, "16apsk", 1, 30, False, mode=1, columns=4, twists=[0, 0, 4049, 0]))
+        f.append(Frame(rng, 1, 2, "qam16", 0, 90, False, mode=1, columns=4,
+                       twists=[16199, 0, 0, 16199]))
+        f.append(Frame(rng, 1, 3, "qam4096", 0, 150, False, mode=1, columns=12,
+                       twists=[5399] * 12))
+    elif name == "colrow_setup_close":
+        # a frame whose only cell closes it while its last column words are
+        # still in the column setup, after a frame whose geometry was good
+        f.append(Frame(rng, 1, 1, "qam4096", 0, 165, True, mode=1, columns=24))
+        f.append(Frame(rng, 1, 2, "qam4096", 0, 165, True, mode=1, columns=24,
+                       twists=[0] * 23 + [1], cells=1))
+    elif name == "colrow_slots":
+        # columns without twist complete their chunks on the same rows, so
+        # a slow pool fills every column's slot at once
+        f.append(Frame(rng, 1, 1, "qam4096", 0, 150, False, mode=1, columns=24))
+        f.append(Frame(rng, 0, 2, "qam16", 0, 90, False, mode=1, columns=8))
+    elif name == "parity_guard":
+        # strided parity at 12 llrs a cycle with Q = 13 beside a column-row
+        # frame whose split chunks go ahead of parity in the queue
+        f.append(Frame(rng, 0, 1, "qam4096", 0, 167, True))
+        f.append(Frame(rng, 1, 2, "qam4096", 0, 150, False, mode=1, columns=24,
+                       twists=rng.integers(0, 2700, 24)))
+        f.append(Frame(rng, 0, 3, "qam4096", 0, 167, True))
     elif name == "reset_idle":
         f.append(Frame(rng, 1, 1, "16apsk", 1, 30, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
     elif name == "reset_mid":
@@ -389,6 +433,16 @@ def write_hex(path, values, digits, comment):
         out.write(f"// {comment}\n")
         for v in values:
             out.write(f"{v:0{digits}x}\n")
+
+
+def gaps(name, frames):
+    """Idle cycles kept before chosen beats: (beat index, cycles)."""
+    if name != "colrow_setup_close":
+        return []
+    # the second frame's last column word waits after a gap, and its only
+    # cell follows it at once
+    first = len(frames[0].beats()[0])
+    return [(first + 1 + 63, 6)]
 
 
 def cut_frames(name, rng):
@@ -448,6 +502,15 @@ def main():
     write_hex(os.path.join(args.outdir, "llrs.hex"), expect_llr, 19, note)
     write_hex(os.path.join(args.outdir, "chunks.hex"), chunks, 41, note)
     write_hex(os.path.join(args.outdir, "ends.hex"), ends + [table_errors], 8, note)
+    gap_path = os.path.join(args.outdir, "gaps.hex")
+    gap_list = gaps(args.scenario, frames)
+    if gap_list:
+        with open(gap_path, "w") as out:
+            out.write(f"// {note}, beat index and idle cycles before it\n")
+            for index, idle in gap_list:
+                out.write(f"{index:08x} {idle:08x}\n")
+    elif os.path.exists(gap_path):
+        os.remove(gap_path)
     reset_path = os.path.join(args.outdir, "reset.hex")
     if reset_words:
         write_hex(reset_path, reset_words, 8, note + ", reset beat and llr beats sent a lane")

@@ -53,10 +53,13 @@ module tb_inpath;
   int no_stall;
   int seed;
   int idle_cycles;
+  int close_hold;
+  int expect_stall;
   int errors;
   longint cycle;
 
   mgz_cell_beat_t beats[$];
+  int gap_before[int];
   mgz_llr_beat_t expected_llrs[2][$];
   logic [DATA_W-1:0] expected_chunk[logic [KEY_W-1:0]];
   int seen_chunk[logic [KEY_W-1:0]];
@@ -151,6 +154,20 @@ module tb_inpath;
       end
     end
     $fclose(fd);
+    // idle cycles that the driver keeps before chosen beats
+    fd = $fopen({vector_dir, "/gaps.hex"}, "r");
+    if (fd != 0) begin
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        logic [31:0] index;
+        logic [31:0] idle;
+        if (line.substr(0, 1) == "//") continue;
+        code = $sscanf(line, "%h %h", index, idle);
+        if (code == 2) gap_before[int'(index)] = int'(idle);
+      end
+      $fclose(fd);
+    end
     reset_beat = -1;
     fd = $fopen({vector_dir, "/reset.hex"}, "r");
     if (fd != 0) begin
@@ -200,8 +217,10 @@ module tb_inpath;
     reset_done = 1'b1;
   endtask
 
-  // cell input driver with random gaps
+  // cell input driver with random gaps, and fixed gaps before chosen beats
   int beat_index;
+  int gap_left;
+  int gap_done;
 
   always @(posedge clk) begin
     if (!drive_enable) begin
@@ -211,7 +230,18 @@ module tb_inpath;
         stalled_cells++;
       end
       if (!cellin_demap_valid || demap_cellin_ready || !rst_n) begin
-        if (beat_index < drive_limit && $urandom_range(99) >= gap_percent) begin
+        if (beat_index < drive_limit && gap_before.exists(beat_index) && gap_done != beat_index + 1) begin
+          if (gap_left == 0) begin
+            gap_left <= gap_before[beat_index];
+          end else if (gap_left == 1) begin
+            gap_done <= beat_index + 1;
+            gap_left <= 0;
+          end else begin
+            gap_left <= gap_left - 1;
+          end
+          cellin_demap_valid <= 1'b0;
+          cellin_demap_beat  <= 'x;
+        end else if (beat_index < drive_limit && $urandom_range(99) >= gap_percent) begin
           cellin_demap_valid <= 1'b1;
           cellin_demap_beat <= beats[beat_index];
           beat_index <= beat_index + 1;
@@ -228,6 +258,8 @@ module tb_inpath;
   int stall_hazard;
   int stall_close;
   int stall_column;
+  int stall_header;
+  int stall_setup;
 
   always @(posedge clk) begin
     if (rst_n && u_bitdi.in_valid_s0) begin
@@ -235,6 +267,12 @@ module tb_inpath;
       if (u_bitdi.hazard_s0) stall_hazard++;
       if (u_bitdi.colrow_stall != '0) stall_column++;
       if (u_bitdi.closes_s0 && u_bitdi.closer_q[u_bitdi.lane_s0].pending) stall_close++;
+      if (u_bitdi.in_beat_s0.kind == LBEAT_HDR && u_bitdi.colrow_cells_pending[u_bitdi.lane_s0]) begin
+        stall_header++;
+      end
+      if (u_bitdi.closes_s0 && u_bitdi.column_row_s0 && u_bitdi.colrow_setup_busy[u_bitdi.lane_s0]) begin
+        stall_setup++;
+      end
     end
   end
 
@@ -245,6 +283,9 @@ module tb_inpath;
     if (!rst_n) begin
       pool_bitdi_ready <= 1'b0;
       hold_left <= 0;
+    end else if (close_hold > 0 && u_bitdi.closed_pulse != '0) begin
+      pool_bitdi_ready <= 1'b0;
+      hold_left <= close_hold;
     end else if (hold_left > 0) begin
       pool_bitdi_ready <= 1'b0;
       hold_left <= hold_left - 1;
@@ -385,10 +426,14 @@ module tb_inpath;
     if (!$value$plusargs("no_stall=%d", no_stall)) no_stall = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("idle=%d", idle_cycles)) idle_cycles = 0;
+    if (!$value$plusargs("close_hold=%d", close_hold)) close_hold = 0;
+    if (!$value$plusargs("expect_stall=%d", expect_stall)) expect_stall = 0;
     void'($urandom(seed));
     load_vectors();
     limit = 64'(beats.size()) * 64 + 100000;
     beat_index = 0;
+    gap_left = 0;
+    gap_done = -1;
     popped_llrs = '{0, 0};
     reset_done = 1'b0;
     drive_limit = (reset_beat >= 0) ? reset_beat : beats.size();
@@ -447,8 +492,19 @@ module tb_inpath;
     if (no_stall != 0 && stalled_cells != 0) begin
       fail($sformatf("%0d cycles with a cell refused at full pool rate", stalled_cells));
     end
-    $display("bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d",
-             stall_queue, stall_hazard, stall_close, stall_column);
+    // at full pool rate the column-row unit never holds a cell, even where a
+    // queue in front of the bit deinterleaver hides the cycle from the port
+    if (no_stall != 0 && stall_column != 0) begin
+      fail($sformatf("%0d cycles with a cell held by the column-row unit at full pool rate",
+                     stall_column));
+    end
+    // the runs that exist to reach a guard fail when it was never reached
+    if (expect_stall[0] && stall_hazard == 0) fail("the parity band guard was never reached");
+    if (expect_stall[1] && stall_column == 0) fail("the column-row slot-full stall was never reached");
+    if (expect_stall[2] && stall_header == 0) fail("no header waited for the lane's last cells");
+    if (expect_stall[3] && stall_setup == 0) fail("no close waited for the column setup");
+    $display("bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d, header %0d, setup %0d",
+             stall_queue, stall_hazard, stall_close, stall_column, stall_header, stall_setup);
     $display(
         "%s: %0d beats, %0d llr beats and %0d chunks checked, %0d stalled cell cycles, %0d cycles",
         vector_dir, beats.size(), llr_beats_checked, chunks_checked, stalled_cells, cycle);
