@@ -128,10 +128,9 @@ Features not built yet
   table words.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
-- The bit deinterleaver keeps the data of its column-row boundary store in
-  flops (13,824), although the plan puts it in RAM, and its column gathers and
-  slots in flops by design; the unit has 60,508 flops (``make synth-bitdi``),
-  not the tenth of the earlier 192,000 that was asked for.
+- The bit deinterleaver keeps its column gathers and slots in flops by design,
+  and has about 47,000 flops in all (``make synth-bitdi``), not the tenth of
+  the earlier 192,000 that was asked for.
 - The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and

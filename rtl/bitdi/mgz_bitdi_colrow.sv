@@ -687,7 +687,6 @@ module mgz_bitdi_colrow
   logic [GROUP_W-1:0] store_group_q[STORE_ENTRIES];
   logic [CHUNK_W-1:0] store_chunk_q[STORE_ENTRIES];
   logic [CHUNK_LANES-1:0] store_mask_q[STORE_ENTRIES];
-  logic [CHUNK_BITS-1:0] store_data_q[STORE_ENTRIES];
 
   // the merge runs in two stages: the lookup finds the piece's entry (or a
   // free one), the update merges it and writes the store or the output
@@ -749,6 +748,7 @@ module mgz_bitdi_colrow
   logic [CHUNK_LANES-1:0] update_mask;
   logic [CHUNK_LANES-1:0] merged_mask;
   logic [CHUNK_BITS-1:0] merged_data;
+  logic [CHUNK_BITS-1:0] store_word;
   logic merged_full;
 
   always_comb begin
@@ -756,7 +756,7 @@ module mgz_bitdi_colrow
       update_mask[e] = OFFSET_W'(e) >= update_q.first && OFFSET_W'(e) <= update_q.place.offset;
     end
     merged_mask = update_mask | (update_hit_q ? store_mask_q[update_index_q] : '0);
-    merged_data = update_hit_q ? store_data_q[update_index_q] : '0;
+    merged_data = update_hit_q ? store_word : '0;
     for (int e = 0; e < CHUNK_LANES; e++) begin
       if (update_mask[e]) begin
         merged_data[LLR_W*e+:LLR_W] = update_q.data[LLR_W*e+:LLR_W];
@@ -863,8 +863,50 @@ module mgz_bitdi_colrow
         store_group_q[s] <= update_q.place.group;
         store_chunk_q[s] <= update_q.place.chunk;
         store_mask_q[s] <= merged_mask;
-        store_data_q[s] <= merged_data;
       end
+    end
+  end
+
+  // entry data in RAM: the lookup reads the entry that its piece goes to, and
+  // the update writes the merged entry back. A read of the entry written in
+  // the same cycle returns the old word, so the update then takes the word it
+  // wrote instead.
+  logic store_read;
+  logic [STORE_W-1:0] store_read_index;
+  logic store_write;
+  logic [CHUNK_BITS-1:0] store_read_data;
+  logic forward_q;
+  logic [CHUNK_BITS-1:0] forward_data_q;
+
+  assign store_read = merge_valid_q && !merge_hold;
+  assign store_read_index = hit ? hit_index : free_index;
+  assign store_write = update_valid_q && !update_hold && !merged_full;
+  assign store_word = forward_q ? forward_data_q : store_read_data;
+
+  mgz_ram_1r1w #(
+      .DEPTH(STORE_ENTRIES),
+      .WIDTH(CHUNK_BITS)
+  ) u_store (
+      .clk    (clk),
+      .wr_en  (store_write),
+      .wr_addr(update_index_q),
+      .wr_data(merged_data),
+      .rd_en  (store_read),
+      .rd_addr(store_read_index),
+      .rd_data(store_read_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_q <= 1'b0;
+    end else if (store_read) begin
+      forward_q <= store_write && update_index_q == store_read_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_read) begin
+      forward_data_q <= merged_data;
     end
   end
 
