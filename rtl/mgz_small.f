@@ -1,4 +1,5 @@
 common/mgz_pkg.sv
+bitdi/mgz_bitdi_pkg.sv
 bch/mgz_bch_gf_pkg.sv
 cellin/mgz_cellin_pkg.sv
 regs/mgz_regs_pkg.sv
@@ -11,6 +12,7 @@ bch/mgz_bch_search.sv
 bch/mgz_bch_syndrome.sv
 bitdi/mgz_bitdi.sv
 bitdi/mgz_bitdi_colrow.sv
+bitdi/mgz_bitdi_merge.sv
 bitdi/mgz_bitdi_parity.sv
 bitdi/mgz_bitdi_plan.sv
 bitdi/mgz_bitdi_rows.sv

@@ -102,17 +102,17 @@ bind mgz_bitdi mgz_bitdi_chk #(
     .queue_push_chunk(queue_push_chunk),
     .queue_count(queue_count),
     .store_refused({
-      g_colrow[1].u_colrow.merge_valid_q && !g_colrow[1].u_colrow.piece_whole
-          && !g_colrow[1].u_colrow.hit && !g_colrow[1].u_colrow.free_found,
-      g_colrow[0].u_colrow.merge_valid_q && !g_colrow[0].u_colrow.piece_whole
-          && !g_colrow[0].u_colrow.hit && !g_colrow[0].u_colrow.free_found
+      g_colrow[1].u_colrow.u_merge.merge_valid_q && !g_colrow[1].u_colrow.u_merge.piece_whole
+          && !g_colrow[1].u_colrow.u_merge.hit && !g_colrow[1].u_colrow.u_merge.free_found,
+      g_colrow[0].u_colrow.u_merge.merge_valid_q && !g_colrow[0].u_colrow.u_merge.piece_whole
+          && !g_colrow[0].u_colrow.u_merge.hit && !g_colrow[0].u_colrow.u_merge.free_found
     }),
     .store_left({
-      close_grant[1] && closer_q[1].kind == mgz_pkg::CHUNK_END_OK && g_colrow[1].u_colrow.store_valid_q != '0,
-      close_grant[0] && closer_q[0].kind == mgz_pkg::CHUNK_END_OK && g_colrow[0].u_colrow.store_valid_q != '0
+      close_grant[1] && closer_q[1].kind == mgz_pkg::CHUNK_END_OK && g_colrow[1].u_colrow.u_merge.store_valid_q != '0,
+      close_grant[0] && closer_q[0].kind == mgz_pkg::CHUNK_END_OK && g_colrow[0].u_colrow.u_merge.store_valid_q != '0
     }),
     .skid_valid(skid_valid_q),
     .in_valid(in_valid_s0),
-    .out_count_0(g_colrow[0].u_colrow.out_count_q),
-    .out_count_1(g_colrow[1].u_colrow.out_count_q)
+    .out_count_0(g_colrow[0].u_colrow.u_merge.out_count_q),
+    .out_count_1(g_colrow[1].u_colrow.u_merge.out_count_q)
 );

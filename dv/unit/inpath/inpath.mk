@@ -3,6 +3,7 @@ INPATH_OUT := build/inpath
 
 INPATH_RTL := \
   rtl/common/mgz_pkg.sv \
+  rtl/bitdi/mgz_bitdi_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \
@@ -10,6 +11,7 @@ INPATH_RTL := \
   rtl/bitdi/mgz_bitdi_rows.sv \
   rtl/bitdi/mgz_bitdi_parity.sv \
   rtl/bitdi/mgz_bitdi_colrow.sv \
+  rtl/bitdi/mgz_bitdi_merge.sv \
   rtl/bitdi/mgz_bitdi.sv
 
 INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
