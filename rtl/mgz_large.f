@@ -16,6 +16,7 @@ bitdi/mgz_bitdi_colrow.sv
 bitdi/mgz_bitdi_merge.sv
 bitdi/mgz_bitdi_parity.sv
 bitdi/mgz_bitdi_plan.sv
+bitdi/mgz_bitdi_queue.sv
 bitdi/mgz_bitdi_rows.sv
 cellin/mgz_cellin.sv
 cellin/mgz_cellin_admit.sv

@@ -1,5 +1,6 @@
 module mgz_bitdi
   import mgz_pkg::*;
+  import mgz_bitdi_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -22,7 +23,6 @@ module mgz_bitdi
   localparam int unsigned WAYS = MAX_BITS_PER_CELL;
   localparam int unsigned SLOT_W = $clog2(2 * CHUNK_LANES);
   localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned QUEUE_MARGIN = 4;
 
   // table set words
@@ -63,15 +63,6 @@ module mgz_bitdi
     logic [BAND_W-1:0] par_band;
   } lane_pos_t;
 
-  // frame close waiting for its end marker
-  typedef struct packed {
-    logic pending;
-    mgz_chunk_e kind;
-    logic table_error;
-    mgz_frame_err_e err;
-    logic [SUBSLOT_W-1:0] subslot;
-  } closer_t;
-
   // plan for one beat, applied at the end of stage 1
   typedef struct packed {
     mgz_lane_e lane;
@@ -102,9 +93,10 @@ module mgz_bitdi
   logic [BAND_W-1:0] parity_band[LANES_IN];
   logic [LANES_IN-1:0] parity_busy;
   logic [LANES_IN-1:0] parity_valid;
-  mgz_chunk_t parity_chunk[LANES_IN];
+  mgz_chunk_t [LANES_IN-1:0] parity_chunk;
   logic [LANES_IN-1:0] parity_grant;
-  closer_t closer_q[LANES_IN];
+  logic [LANES_IN-1:0] closer_pending;
+  closer_t close_entry;
   // the plan's band field is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   plan_t plan_s1;
@@ -122,17 +114,9 @@ module mgz_bitdi
   mgz_chunk_t push_nat_chunk_s2;
   logic [LANES_IN-1:0] nat_pending;
 
-  logic queue_push;
-  mgz_chunk_t queue_push_chunk;
-  logic queue_head_valid;
-  mgz_chunk_t queue_head;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
   logic queue_room;
 
   logic [CHUNK_LANES*LLR_W-1:0] nat_buffer_q[LANES_IN][2];
-  logic [LANES_IN-1:0] close_grant;
-  logic parity_priority_q;
-  logic table_error_pulse;
   logic [LANES_IN-1:0] colrow_stall;
   logic [LANES_IN-1:0] colrow_cells_pending;
   logic [LANES_IN-1:0] colrow_geometry_error;
@@ -140,9 +124,9 @@ module mgz_bitdi
   logic [LANES_IN-1:0] colrow_busy;
   logic [LANES_IN-1:0] colrow_valid;
   logic [LANES_IN-1:0] colrow_grant;
-  mgz_chunk_t colrow_chunk[LANES_IN];
+  mgz_chunk_t [LANES_IN-1:0] colrow_chunk;
   logic [LANES_IN-1:0] closed_pulse;
-  logic [LANES_IN-1:0] closed_sent_q;
+  logic [LANES_IN-1:0] plan_busy;
 
   // input register with a skid entry; ready comes from a flop, so the stall
   // logic never reaches the demapper's queue pointers
@@ -312,18 +296,17 @@ module mgz_bitdi
     end
   end
 
-  assign queue_room = queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_MARGIN);
   // a lane's next frame waits until its column-row cells have left the delay
   // line, so the new tables never meet an old cell, and a column-row close
   // waits until the geometry check has seen every column word. The first
   // column-row cell of a frame waits for the end marker of the lane's frame
   // before it, so every piece that the column-row unit still holds at a close
   // belongs to the closing frame.
-  assign stall_s0 = !queue_room || hazard_s0 || (closes_s0 && closer_q[lane_s0].pending)
+  assign stall_s0 = !queue_room || hazard_s0 || (closes_s0 && closer_pending[lane_s0])
       || (colrow_stall != '0)
       || (in_beat_s0.kind == LBEAT_HDR && colrow_cells_pending[lane_s0])
       || (closes_s0 && column_row_s0 && colrow_setup_busy[lane_s0])
-      || (write_s0 && column_row_s0 && closer_q[lane_s0].pending);
+      || (write_s0 && column_row_s0 && closer_pending[lane_s0]);
   assign advance_s0 = in_valid_s0 && !stall_s0;
 
   // next lane position
@@ -643,156 +626,65 @@ module mgz_bitdi
     );
   end
 
-  // a closed frame tells its parity readers once, after its last column-row
-  // cell has left the delay line
+  // end marker of the closing beat's frame
   always_comb begin
-    for (int l = 0; l < LANES_IN; l++) begin
-      closed_pulse[l] = closer_q[l].pending && !colrow_cells_pending[l] && !closed_sent_q[l];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closed_sent_q <= '0;
+    close_entry = '0;
+    close_entry.pending = 1'b1;
+    close_entry.subslot = lane_cfg_s0.subslot;
+    close_entry.err = ERR_NONE;
+    if (in_beat_s0.kind == LBEAT_ABORT && abort_err_s0 == ERR_NONE) begin
+      close_entry.kind = CHUNK_END_ABORT;
+    end else if (in_beat_s0.kind == LBEAT_ABORT) begin
+      close_entry.kind = CHUNK_END_ERROR;
+      close_entry.err  = abort_err_s0;
+    end else if (!table_ok_s0 || (column_row_s0 && colrow_geometry_error[lane_s0])) begin
+      close_entry.kind = CHUNK_END_ERROR;
+      close_entry.err = ERR_TABLE;
+      close_entry.table_error = 1'b1;
+    end else if (lane_pos_s0.failed || position_after_s0 != frame_bits_s0) begin
+      close_entry.kind = CHUNK_END_ERROR;
+      close_entry.err  = ERR_CELL_COUNT;
     end else begin
-      for (int l = 0; l < LANES_IN; l++) begin
-        if (close_grant[l]) begin
-          closed_sent_q[l] <= 1'b0;
-        end else if (closed_pulse[l]) begin
-          closed_sent_q[l] <= 1'b1;
-        end
-      end
+      close_entry.kind = CHUNK_END_OK;
     end
   end
-
-  // frame closers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int l = 0; l < LANES_IN; l++) begin
-        closer_q[l] <= '0;
-      end
-    end else begin
-      for (int l = 0; l < LANES_IN; l++) begin
-        if (close_grant[l]) begin
-          closer_q[l].pending <= 1'b0;
-        end
-      end
-      if (advance_s0 && closes_s0) begin
-        closer_q[lane_s0].pending <= 1'b1;
-        closer_q[lane_s0].subslot <= lane_cfg_s0.subslot;
-        closer_q[lane_s0].table_error <= 1'b0;
-        closer_q[lane_s0].err <= ERR_NONE;
-        if (in_beat_s0.kind == LBEAT_ABORT && abort_err_s0 == ERR_NONE) begin
-          closer_q[lane_s0].kind <= CHUNK_END_ABORT;
-        end else if (in_beat_s0.kind == LBEAT_ABORT) begin
-          closer_q[lane_s0].kind <= CHUNK_END_ERROR;
-          closer_q[lane_s0].err  <= abort_err_s0;
-        end else if (!table_ok_s0 || (column_row_s0 && colrow_geometry_error[lane_s0])) begin
-          closer_q[lane_s0].kind <= CHUNK_END_ERROR;
-          closer_q[lane_s0].err <= ERR_TABLE;
-          closer_q[lane_s0].table_error <= 1'b1;
-        end else if (lane_pos_s0.failed || position_after_s0 != frame_bits_s0) begin
-          closer_q[lane_s0].kind <= CHUNK_END_ERROR;
-          closer_q[lane_s0].err  <= ERR_CELL_COUNT;
-        end else begin
-          closer_q[lane_s0].kind <= CHUNK_END_OK;
-        end
-      end
-    end
-  end
-
-  // queue arbitration: natural chunks always go, then frame ends, then split
-  // chunks, then parity; a frame end waits a cycle past its close pulse, when
-  // the parity readers of the closed frame report whether they still drain
-  logic [LANES_IN-1:0] close_ready;
 
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
-      close_ready[l] = closer_q[l].pending && closed_sent_q[l] && !nat_pending[l]
-          && !colrow_busy[l] && !parity_busy[l]
-          && !(plan_valid_s1 && plan_s1.lane == mgz_lane_e'(l));
+      plan_busy[l] = plan_valid_s1 && plan_s1.lane == mgz_lane_e'(l);
     end
   end
 
-  always_comb begin
-    close_grant = '0;
-    parity_grant = '0;
-    colrow_grant = '0;
-    queue_push = 1'b0;
-    queue_push_chunk = push_nat_chunk_s2;
-    if (push_nat_s2) begin
-      queue_push = 1'b1;
-    end else if (queue_room) begin
-      if (close_ready[0]) begin
-        close_grant[0] = 1'b1;
-      end else if (close_ready[1]) begin
-        close_grant[1] = 1'b1;
-      end else if (colrow_valid[0]) begin
-        colrow_grant[0] = 1'b1;
-      end else if (colrow_valid[1]) begin
-        colrow_grant[1] = 1'b1;
-      end else if (parity_valid[0] && (!parity_valid[1] || !parity_priority_q)) begin
-        parity_grant[0] = 1'b1;
-      end else if (parity_valid[1]) begin
-        parity_grant[1] = 1'b1;
-      end
-      for (int l = 0; l < LANES_IN; l++) begin
-        if (close_grant[l]) begin
-          queue_push = 1'b1;
-          queue_push_chunk = '0;
-          queue_push_chunk.kind = closer_q[l].kind;
-          queue_push_chunk.subslot = closer_q[l].subslot;
-          queue_push_chunk.data[$bits(mgz_frame_err_e)-1:0] = closer_q[l].err;
-        end
-        if (colrow_grant[l]) begin
-          queue_push = 1'b1;
-          queue_push_chunk = colrow_chunk[l];
-        end
-        if (parity_grant[l]) begin
-          queue_push = 1'b1;
-          queue_push_chunk = parity_chunk[l];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parity_priority_q <= 1'b0;
-    end else if (parity_grant != '0) begin
-      parity_priority_q <= parity_grant[0];
-    end
-  end
-
-  // chunk queue
-  mgz_fifo #(
-      .WIDTH($bits(mgz_chunk_t)),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (queue_push),
-      .push_data (queue_push_chunk),
-      .pop       (queue_head_valid && pool_bitdi_ready),
-      .head_valid(queue_head_valid),
-      .head_data (queue_head),
-      .count     (queue_count)
+  // frame closers, queue arbitration and the chunk queue
+  mgz_bitdi_queue #(
+      .QUEUE_DEPTH (QUEUE_DEPTH),
+      .QUEUE_MARGIN(QUEUE_MARGIN)
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .close_valid     (advance_s0 && closes_s0),
+      .close_lane      (lane_s0),
+      .close_entry     (close_entry),
+      .cells_pending   (colrow_cells_pending),
+      .nat_pending     (nat_pending),
+      .colrow_busy     (colrow_busy),
+      .parity_busy     (parity_busy),
+      .plan_busy       (plan_busy),
+      .nat_push        (push_nat_s2),
+      .nat_chunk       (push_nat_chunk_s2),
+      .colrow_valid    (colrow_valid),
+      .colrow_chunk    (colrow_chunk),
+      .colrow_grant    (colrow_grant),
+      .parity_valid    (parity_valid),
+      .parity_chunk    (parity_chunk),
+      .parity_grant    (parity_grant),
+      .closer_pending  (closer_pending),
+      .closed_pulse    (closed_pulse),
+      .queue_room      (queue_room),
+      .bitdi_pool_valid(bitdi_pool_valid),
+      .bitdi_pool_chunk(bitdi_pool_chunk),
+      .pool_bitdi_ready(pool_bitdi_ready),
+      .bitdi_regs_err  (bitdi_regs_err)
   );
-
-  assign bitdi_pool_valid = queue_head_valid;
-  assign bitdi_pool_chunk = queue_head;
-
-  // error pulse
-  assign table_error_pulse = (close_grant[0] && closer_q[0].table_error)
-      || (close_grant[1] && closer_q[1].table_error);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bitdi_regs_err <= '0;
-    end else begin
-      bitdi_regs_err <= '0;
-      bitdi_regs_err.table_error <= table_error_pulse;
-    end
-  end
 
 endmodule

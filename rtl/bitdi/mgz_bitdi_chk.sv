@@ -98,9 +98,9 @@ bind mgz_bitdi mgz_bitdi_chk #(
     .bitdi_pool_chunk(bitdi_pool_chunk),
     .pool_bitdi_ready(pool_bitdi_ready),
     .bitdi_regs_err(bitdi_regs_err),
-    .queue_push(queue_push),
-    .queue_push_chunk(queue_push_chunk),
-    .queue_count(queue_count),
+    .queue_push(u_out.queue_push),
+    .queue_push_chunk(u_out.queue_push_chunk),
+    .queue_count(u_out.queue_count),
     .store_refused({
       g_colrow[1].u_colrow.u_merge.merge_valid_q && !g_colrow[1].u_colrow.u_merge.piece_whole
           && !g_colrow[1].u_colrow.u_merge.hit && !g_colrow[1].u_colrow.u_merge.free_found,
@@ -108,8 +108,8 @@ bind mgz_bitdi mgz_bitdi_chk #(
           && !g_colrow[0].u_colrow.u_merge.hit && !g_colrow[0].u_colrow.u_merge.free_found
     }),
     .store_left({
-      close_grant[1] && closer_q[1].kind == mgz_pkg::CHUNK_END_OK && g_colrow[1].u_colrow.u_merge.store_valid_q != '0,
-      close_grant[0] && closer_q[0].kind == mgz_pkg::CHUNK_END_OK && g_colrow[0].u_colrow.u_merge.store_valid_q != '0
+      u_out.close_grant[1] && u_out.closer_q[1].kind == mgz_pkg::CHUNK_END_OK && g_colrow[1].u_colrow.u_merge.store_valid_q != '0,
+      u_out.close_grant[0] && u_out.closer_q[0].kind == mgz_pkg::CHUNK_END_OK && g_colrow[0].u_colrow.u_merge.store_valid_q != '0
     }),
     .skid_valid(skid_valid_q),
     .in_valid(in_valid_s0),

@@ -18,4 +18,13 @@ package mgz_bitdi_pkg;
     logic [CHUNK_LANES*LLR_W-1:0] data;
   } piece_t;
 
+  // frame close waiting for its end marker
+  typedef struct packed {
+    logic pending;
+    mgz_chunk_e kind;
+    logic table_error;
+    mgz_frame_err_e err;
+    logic [SUBSLOT_W-1:0] subslot;
+  } closer_t;
+
 endpackage

@@ -9,6 +9,7 @@ INPATH_RTL := \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \
   rtl/bitdi/mgz_bitdi_plan.sv \
+  rtl/bitdi/mgz_bitdi_queue.sv \
   rtl/bitdi/mgz_bitdi_rows.sv \
   rtl/bitdi/mgz_bitdi_parity.sv \
   rtl/bitdi/mgz_bitdi_colrow.sv \

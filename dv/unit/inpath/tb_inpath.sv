@@ -266,7 +266,7 @@ module tb_inpath;
       if (!u_bitdi.queue_room) stall_queue++;
       if (u_bitdi.hazard_s0) stall_hazard++;
       if (u_bitdi.colrow_stall != '0) stall_column++;
-      if (u_bitdi.closes_s0 && u_bitdi.closer_q[u_bitdi.lane_s0].pending) stall_close++;
+      if (u_bitdi.closes_s0 && u_bitdi.closer_pending[u_bitdi.lane_s0]) stall_close++;
       if (u_bitdi.in_beat_s0.kind == LBEAT_HDR && u_bitdi.colrow_cells_pending[u_bitdi.lane_s0]) begin
         stall_header++;
       end

@@ -1,0 +1,190 @@
+module mgz_bitdi_queue
+  import mgz_pkg::*;
+  import mgz_bitdi_pkg::*;
+#(
+    parameter  int unsigned QUEUE_DEPTH   = 16,
+    parameter  int unsigned QUEUE_MARGIN  = 4,
+    localparam int unsigned LANES_IN      = 2,
+    localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic close_valid,
+    input mgz_lane_e close_lane,
+    input closer_t close_entry,
+    input logic [LANES_IN-1:0] cells_pending,
+    input logic [LANES_IN-1:0] nat_pending,
+    input logic [LANES_IN-1:0] colrow_busy,
+    input logic [LANES_IN-1:0] parity_busy,
+    input logic [LANES_IN-1:0] plan_busy,
+    input logic nat_push,
+    input mgz_chunk_t nat_chunk,
+    input logic [LANES_IN-1:0] colrow_valid,
+    input mgz_chunk_t [LANES_IN-1:0] colrow_chunk,
+    output logic [LANES_IN-1:0] colrow_grant,
+    input logic [LANES_IN-1:0] parity_valid,
+    input mgz_chunk_t [LANES_IN-1:0] parity_chunk,
+    output logic [LANES_IN-1:0] parity_grant,
+    output logic [LANES_IN-1:0] closer_pending,
+    output logic [LANES_IN-1:0] closed_pulse,
+    output logic queue_room,
+    output logic bitdi_pool_valid,
+    output mgz_chunk_t bitdi_pool_chunk,
+    input logic pool_bitdi_ready,
+    output mgz_err_t bitdi_regs_err
+);
+
+  closer_t closer_q[LANES_IN];
+  logic [LANES_IN-1:0] closed_sent_q;
+  logic [LANES_IN-1:0] close_grant;
+  logic parity_priority_q;
+  logic table_error_pulse;
+  logic queue_push;
+  mgz_chunk_t queue_push_chunk;
+  logic queue_head_valid;
+  mgz_chunk_t queue_head;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+
+  assign queue_room = queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_MARGIN);
+
+  always_comb begin
+    for (int l = 0; l < LANES_IN; l++) begin
+      closer_pending[l] = closer_q[l].pending;
+    end
+  end
+
+  // a closed frame tells its parity readers once, after its last column-row
+  // cell has left the delay line
+  always_comb begin
+    for (int l = 0; l < LANES_IN; l++) begin
+      closed_pulse[l] = closer_q[l].pending && !cells_pending[l] && !closed_sent_q[l];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_sent_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES_IN; l++) begin
+        if (close_grant[l]) begin
+          closed_sent_q[l] <= 1'b0;
+        end else if (closed_pulse[l]) begin
+          closed_sent_q[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // frame closers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LANES_IN; l++) begin
+        closer_q[l] <= '0;
+      end
+    end else begin
+      for (int l = 0; l < LANES_IN; l++) begin
+        if (close_grant[l]) begin
+          closer_q[l].pending <= 1'b0;
+        end
+      end
+      if (close_valid) begin
+        closer_q[close_lane] <= close_entry;
+      end
+    end
+  end
+
+  // queue arbitration: natural chunks always go, then frame ends, then split
+  // chunks, then parity; a frame end waits a cycle past its close pulse, when
+  // the parity readers of the closed frame report whether they still drain
+  logic [LANES_IN-1:0] close_ready;
+
+  always_comb begin
+    for (int l = 0; l < LANES_IN; l++) begin
+      close_ready[l] = closer_q[l].pending && closed_sent_q[l] && !nat_pending[l]
+          && !colrow_busy[l] && !parity_busy[l]
+          && !plan_busy[l];
+    end
+  end
+
+  always_comb begin
+    close_grant = '0;
+    parity_grant = '0;
+    colrow_grant = '0;
+    queue_push = 1'b0;
+    queue_push_chunk = nat_chunk;
+    if (nat_push) begin
+      queue_push = 1'b1;
+    end else if (queue_room) begin
+      if (close_ready[0]) begin
+        close_grant[0] = 1'b1;
+      end else if (close_ready[1]) begin
+        close_grant[1] = 1'b1;
+      end else if (colrow_valid[0]) begin
+        colrow_grant[0] = 1'b1;
+      end else if (colrow_valid[1]) begin
+        colrow_grant[1] = 1'b1;
+      end else if (parity_valid[0] && (!parity_valid[1] || !parity_priority_q)) begin
+        parity_grant[0] = 1'b1;
+      end else if (parity_valid[1]) begin
+        parity_grant[1] = 1'b1;
+      end
+      for (int l = 0; l < LANES_IN; l++) begin
+        if (close_grant[l]) begin
+          queue_push = 1'b1;
+          queue_push_chunk = '0;
+          queue_push_chunk.kind = closer_q[l].kind;
+          queue_push_chunk.subslot = closer_q[l].subslot;
+          queue_push_chunk.data[$bits(mgz_frame_err_e)-1:0] = closer_q[l].err;
+        end
+        if (colrow_grant[l]) begin
+          queue_push = 1'b1;
+          queue_push_chunk = colrow_chunk[l];
+        end
+        if (parity_grant[l]) begin
+          queue_push = 1'b1;
+          queue_push_chunk = parity_chunk[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_priority_q <= 1'b0;
+    end else if (parity_grant != '0) begin
+      parity_priority_q <= parity_grant[0];
+    end
+  end
+
+  // chunk queue
+  mgz_fifo #(
+      .WIDTH($bits(mgz_chunk_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (queue_push),
+      .push_data (queue_push_chunk),
+      .pop       (queue_head_valid && pool_bitdi_ready),
+      .head_valid(queue_head_valid),
+      .head_data (queue_head),
+      .count     (queue_count)
+  );
+
+  assign bitdi_pool_valid = queue_head_valid;
+  assign bitdi_pool_chunk = queue_head;
+
+  // error pulse
+  assign table_error_pulse = (close_grant[0] && closer_q[0].table_error)
+      || (close_grant[1] && closer_q[1].table_error);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bitdi_regs_err <= '0;
+    end else begin
+      bitdi_regs_err <= '0;
+      bitdi_regs_err.table_error <= table_error_pulse;
+    end
+  end
+
+endmodule
