@@ -13,6 +13,7 @@ bch/mgz_bch_search.sv
 bch/mgz_bch_syndrome.sv
 bitdi/mgz_bitdi.sv
 bitdi/mgz_bitdi_colrow.sv
+bitdi/mgz_bitdi_geometry.sv
 bitdi/mgz_bitdi_merge.sv
 bitdi/mgz_bitdi_parity.sv
 bitdi/mgz_bitdi_plan.sv

@@ -230,99 +230,47 @@ module mgz_bitdi_colrow
 
   assign pair_rows_q = (COLUMN_W + 1)'(bits_q) != columns_q;
 
-  // strided parity: the column that holds position K is the first parity
-  // stream and the column after it the second; their twists must be zero
+  // parity columns, the second stream's start and the geometry check
   logic [COLUMNS-1:0] role0_q;
   logic [COLUMNS-1:0] role1_q;
   logic [ROW_W-1:0] parity_row_q[COLUMNS];
-  logic stream_error_q;
-  logic second_stream_q;
-  logic divide_busy_q;
-  logic divide_second_q;
-  logic [4:0] divide_count_q;
-  logic [POS_W-1:0] divide_quotient_q;
-  logic [ROW_W-1:0] divide_rest_q;
-  logic [ROW_W-1:0] divisor_q;
-  logic [POS_W-1:0] second_start_q;
-  logic setup_in_frame_p3;
-  logic [ROW_W:0] divide_trial;
-  logic [POS_W-1:0] second_offset;
-  logic [8+RECIP_24_SHIFT-1:0] lane_scaled;
-  logic [CHUNK_W-1:0] lane_band;
-  logic [2:0] divide_settle_q;
-  logic [CHUNK_W-1:0] second_band_q;
-  logic [OFFSET_W-1:0] second_lane_q;
-  logic [STREAM_GROUP_W-1:0] second_group_q;
+  logic divide_pending;
+  logic geometry_settle_q;
 
-  assign setup_in_frame_p3 = setup_valid_p3 && (COLUMN_W + 1)'(setup_column_p3) < columns_q;
-  assign divide_trial = {divide_rest_q, divide_quotient_q[POS_W-1]};
-  assign second_offset = (divide_rest_q == '0) ? POS_W'(rows_q) : POS_W'(rows_q - divide_rest_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      role0_q <= '0;
-      role1_q <= '0;
-      stream_error_q <= 1'b0;
-      second_stream_q <= 1'b0;
-      divide_busy_q <= 1'b0;
-      divide_second_q <= 1'b0;
-      divide_count_q <= '0;
-      divide_quotient_q <= '0;
-      divide_rest_q <= '0;
-      divisor_q <= '0;
-      second_start_q <= '0;
-    end else if (frame_start) begin
-      role0_q <= '0;
-      role1_q <= '0;
-      stream_error_q <= 1'b0;
-      second_stream_q <= 1'b0;
-      divide_busy_q <= 1'b0;
-    end else begin
-      // the second stream starts at the next column boundary after K, at
-      // parity index rows - (K mod rows); both divisions run as soon as the
-      // row count is known, far ahead of the first cell
-      if (table_valid && table_addr == TWORD_W'(TW_ROWS)) begin
-        divide_busy_q <= 1'b1;
-        divide_second_q <= 1'b0;
-        divide_count_q <= 5'(POS_W);
-        divide_quotient_q <= info_bits;
-        divide_rest_q <= '0;
-        divisor_q <= table_data[ROW_W-1:0];
-      end else if (divide_busy_q && divide_count_q != '0) begin
-        // restoring division, one quotient bit a cycle
-        divide_count_q <= divide_count_q - 1'b1;
-        if (divide_trial >= (ROW_W + 1)'(divisor_q)) begin
-          divide_rest_q <= ROW_W'(divide_trial - (ROW_W + 1)'(divisor_q));
-          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b1};
-        end else begin
-          divide_rest_q <= ROW_W'(divide_trial);
-          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b0};
-        end
-      end else if (divide_busy_q && !divide_second_q) begin
-        divide_second_q <= 1'b1;
-        divide_count_q <= 5'(POS_W);
-        divide_quotient_q <= second_offset;
-        divide_rest_q <= '0;
-        divisor_q <= ROW_W'(parity_groups);
-        second_start_q <= second_offset;
-      end else if (divide_busy_q) begin
-        divide_busy_q <= 1'b0;
-      end
-      if (setup_in_frame_p3 && reorder) begin
-        role0_q[setup_column_p3] <= setup_role0_p3;
-        role1_q[setup_column_p3] <= setup_role1_p3;
-        if ((setup_role0_p3 || setup_role1_p3) && setup_start_row_p3 != '0) begin
-          stream_error_q <= 1'b1;
-        end
-        if (setup_beyond_p3) begin
-          stream_error_q <= 1'b1;
-        end
-        if (setup_role1_p3) begin
-          second_stream_q <= 1'b1;
-        end
-      end
-    end
-  end
+  mgz_bitdi_geometry #(
+      .STREAM_GROUPS(STREAM_GROUPS)
+  ) u_geometry (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_start       (frame_start),
+      .frame_short       (frame_short),
+      .reorder           (reorder),
+      .parity_groups     (parity_groups),
+      .info_bits         (info_bits),
+      .table_valid       (table_valid),
+      .table_addr        (table_addr),
+      .table_data        (table_data[ROW_W-1:0]),
+      .bits              (bits_q),
+      .columns           (columns_q),
+      .rows              (rows_q),
+      .twist_error       (twist_error_q),
+      .covered           (covered_q),
+      .setup_valid_p3    (setup_valid_p3),
+      .setup_column_p3   (setup_column_p3),
+      .setup_start_row_p3(setup_start_row_p3),
+      .setup_role0_p3    (setup_role0_p3),
+      .setup_role1_p3    (setup_role1_p3),
+      .setup_beyond_p3   (setup_beyond_p3),
+      .roles             (role0_q),
+      .second_roles      (role1_q),
+      .divide_pending    (divide_pending),
+      .second_stream     (second_stream),
+      .second_band       (second_band),
+      .second_lane       (second_lane),
+      .second_group      (second_group),
+      .second_start      (second_start),
+      .geometry_error    (geometry_error)
+  );
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < COLUMNS; c++) begin
@@ -332,75 +280,14 @@ module mgz_bitdi_colrow
     end
   end
 
-  // the quotient is the second stream's first lane, the rest its first group;
-  // both are registered, and cells wait three cycles past the division, one
-  // for these registers and two for the thresholds that the parity readers
-  // build from them
-  assign lane_scaled = (8 + RECIP_24_SHIFT)'(divide_quotient_q[8:0]) * (8 + RECIP_24_SHIFT)'(RECIP_24);
-  assign lane_band = CHUNK_W'(lane_scaled >> RECIP_24_SHIFT);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      divide_settle_q <= '0;
-      second_band_q   <= '0;
-      second_lane_q   <= '0;
-      second_group_q  <= '0;
-    end else begin
-      divide_settle_q <= {divide_settle_q[1:0], divide_busy_q};
-      second_band_q   <= lane_band;
-      second_lane_q   <= OFFSET_W'(divide_quotient_q[8:0] - 9'(lane_band) * 9'(CHUNK_LANES));
-      second_group_q  <= STREAM_GROUP_W'(divide_rest_q);
-    end
-  end
-
-  assign second_stream = second_stream_q;
-  assign second_band   = second_band_q;
-  assign second_lane   = second_lane_q;
-  assign second_group  = second_group_q;
-  assign second_start  = second_start_q;
-
-  // the geometry must give one or two cells a row, whole rows, and a demux
-  // table that reaches every column
-  logic geometry_check;
-  logic geometry_error_q;
-  logic geometry_settle_q;
-
-  always_comb begin
-    logic [POS_W:0] frame_bits;
-    frame_bits = (POS_W + 1)'(rows_q) * (POS_W + 1)'(columns_q);
-    geometry_check = twist_error_q;
-    if (reorder && (stream_error_q || parity_groups > GROUP_W'(STREAM_GROUPS) || parity_groups == '0)) begin
-      geometry_check = 1'b1;
-    end
-    if (columns_q != (COLUMN_W + 1)'(bits_q) && columns_q != (COLUMN_W + 1)'(2 * bits_q)) begin
-      geometry_check = 1'b1;
-    end
-    if (columns_q > (COLUMN_W + 1)'(COLUMNS) || columns_q == '0) begin
-      geometry_check = 1'b1;
-    end
-    if (frame_bits != (frame_short ? (POS_W + 1)'(N_SHORT) : (POS_W + 1)'(N_NORMAL))) begin
-      geometry_check = 1'b1;
-    end
-    for (int c = 0; c < COLUMNS; c++) begin
-      if ((COLUMN_W + 1)'(c) < columns_q && !covered_q[c]) begin
-        geometry_check = 1'b1;
-      end
-    end
-  end
-
-  // the check is registered: it settles one cycle after the last column setup,
-  // still ahead of the first cell, and a frame's close waits for it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geometry_error_q  <= 1'b1;
       geometry_settle_q <= 1'b0;
     end else begin
-      geometry_error_q  <= geometry_check;
       geometry_settle_q <= setup_valid_p5;
     end
   end
 
-  assign geometry_error = geometry_error_q;
   assign setup_busy = setup_valid_p1 || setup_valid_p2 || setup_valid_p3 || setup_valid_p4
       || setup_valid_p5 || geometry_settle_q;
 
@@ -501,7 +388,7 @@ module mgz_bitdi_colrow
       end
     end
     if ((stream_want != '0 && stream_stall)
-        || (update_valid && reorder && (divide_busy_q || divide_settle_q != '0))) begin
+        || (update_valid && reorder && divide_pending)) begin
       stall = 1'b1;
     end
   end

@@ -13,6 +13,7 @@ INPATH_RTL := \
   rtl/bitdi/mgz_bitdi_rows.sv \
   rtl/bitdi/mgz_bitdi_parity.sv \
   rtl/bitdi/mgz_bitdi_colrow.sv \
+  rtl/bitdi/mgz_bitdi_geometry.sv \
   rtl/bitdi/mgz_bitdi_merge.sv \
   rtl/bitdi/mgz_bitdi.sv
 
