@@ -165,18 +165,33 @@ module mgz_bitdi_parity
   logic [1:0] fill_source_q;
   logic [CHUNK_W-1:0] fill_band_q;
 
+  // The stream stall reaches the input's ready, so it is decided a cycle
+  // ahead from registers, for the band that the stream's next llr goes to if
+  // it writes in this cycle; the guard band only grows meanwhile.
+  logic [STREAMS-1:0] stream_block_q;
+  logic [CHUNK_W-1:0] next_band[STREAMS];
+  logic [STREAMS-1:0] next_held;
+
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       guard_band[s] = (fill_busy_q && fill_source_q == 2'(s)) ? fill_band_q : source_q[s].band;
-    end
-    stream_stall = 1'b0;
-    for (int s = 0; s < STREAMS; s++) begin
-      if (stream_want[s] && closed_q) begin
-        stream_stall = 1'b1;
+      next_band[s] = current[s].band;
+      if (GROUP_W'(current[s].group) == parity_groups - 1'b1
+          && current[s].lane == LANE_INDEX_W'(CHUNK_LANES - 1)) begin
+        next_band[s] = current[s].band + 1'b1;
       end
-      if (stream_want[s] && !to_held[s] && source_q[s].active
-          && (CHUNK_W + 1)'(current[s].band) >= (CHUNK_W + 1)'(guard_band[s]) + (CHUNK_W + 1)'(2)) begin
-        stream_stall = 1'b1;
+      next_held[s] = shared && next_band[s] == second_band;
+    end
+    stream_stall = (stream_want & stream_block_q) != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_block_q <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        stream_block_q[s] <= closed_q || frame_closed || (!next_held[s] && source_q[s].active
+            && (CHUNK_W + 1)'(next_band[s]) >= (CHUNK_W + 1)'(guard_band[s]) + (CHUNK_W + 1)'(2));
       end
     end
   end
