@@ -243,5 +243,5 @@ The parity row store has two banks for each parity stream and two streams for
 each input lane, and the boundary store one data RAM for each input lane. The
 bit deinterleaver keeps in flops its chunk registers, column gathers and slots
 (about 23,000 flops for both lanes), transposers (6,912) and boundary tags.
-Synthesis of the unit (``make synth-bitdi``) gives 47,334 flops, 48
+Synthesis of the unit (``make synth-bitdi``) gives 47,338 flops, 48
 fakeregfile_128x64 and 6 fakeregfile_64x64 macros.

@@ -118,9 +118,13 @@ Missed targets
   shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
   90 lanes alone.
 
-- Clock: the synthesis estimate of the whole large build misses 2,222 ps by
+- Clock: the synthesis estimate of the whole large build missed 2,222 ps by
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
-  and seven units miss on the ideal-clock figure of their netlist
+  which has since been registered; the whole build has not been synthesized
+  again. The bit deinterleaver alone meets the estimate by 3 ps and misses
+  the ideal-clock figure by 62 ps on the column-row stall into the input
+  stage's next-beat state (``make synth-bitdi``). Seven units missed the
+  ideal-clock figure of their netlist when they were last synthesized
   (``make synth-<unit>``). No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
@@ -142,8 +146,8 @@ Features not built yet
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,
-  and has about 47,000 flops in all (``make synth-bitdi``), not the tenth of
-  the earlier 192,000 that was asked for.
+  and has 47,338 flops in all (``make synth-bitdi``), not the tenth of the
+  earlier 192,000 that was asked for.
 - The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and
