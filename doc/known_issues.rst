@@ -29,6 +29,12 @@ These top-level tests of ``make test`` fail:
   that reached the demapper were taken without a stall, with 65 cycles of
   header and table words between them.
 - ``test-top-large input_rate_memory``: the same in the large build.
+- ``test-inpath colrow_back_to_back-38``: a column-row 16APSK 3/4 normal frame,
+  whose parity column starts at its first row, follows two 8PSK 3/5 normal
+  frames on the same lane at full pool rate. Its first cells wait about 90
+  cycles for the previous frame's held band and last parity band to be read,
+  because both frames share the lane's parity readers and band slots. The run
+  is kept out of ``sim-inpath``, which the mutant runs use.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:
 
@@ -62,8 +68,6 @@ a gap in its bench that needs a new test.
 - ``mutant M26``: equivalent, not proved yet. The search's fail flag is read
   only with its done pulse, and the cycle that raises done also writes the
   flag, so its reset value never reaches an output.
-- ``mutant M15``: the column-row setup-busy term becomes an and; the bench
-  never has a cell arrive during the column setup.
 - ``mutant M17``: the reset value of the decoder's convergence accumulator is
   inverted, and no test sees a difference after a reset.
 - ``mutant M20``: the reset value of the decoder's hard-decision-done pulse is
@@ -101,10 +105,10 @@ These do not fail a test today.
 - The converged-frame squash that restarts the frame behind it is not reached
   by the decoder bench, because it needs an iteration shorter than the
   convergence-result latency.
-- The bit deinterleaver's guards against overwriting a parity band before it
-  is read, its column-row slot-full stall and the four-cycle hold of a lane's
-  next header are never triggered by its bench. A column-row column whose two
-  run ends fall in consecutive rows may stall the input for a cycle.
+- The bit deinterleaver's column-row slot-full stall is not reached by its
+  bench. The input stops with the chunk queue, which also stops the drain, so
+  the columns cannot get a whole row of chunks ahead of the drain; the stall
+  stays as a guard.
 - At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
@@ -119,9 +123,13 @@ Missed targets
   shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
   90 lanes alone.
 
-- Clock: the synthesis estimate of the whole large build misses 2,222 ps by
+- Clock: the synthesis estimate of the whole large build missed 2,222 ps by
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
-  and seven units miss on the ideal-clock figure of their netlist
+  which has since been registered; the whole build has not been synthesized
+  again. The bit deinterleaver alone meets the estimate by 3 ps and misses
+  the ideal-clock figure by 62 ps on the column-row stall into the input
+  stage's next-beat state (``make synth-bitdi``). Seven units missed the
+  ideal-clock figure of their netlist when they were last synthesized
   (``make synth-<unit>``). No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
@@ -142,8 +150,9 @@ Features not built yet
   test have not been run.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
-- The bit deinterleaver keeps its parity tiles, accumulators and boundary
-  store in flops (about 192,000), because the PDK's macros have no write mask.
+- The bit deinterleaver keeps its column gathers and slots in flops by design,
+  and has 47,338 flops in all (``make synth-bitdi``), not the tenth of the
+  earlier 192,000 that was asked for.
 - The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and

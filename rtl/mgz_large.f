@@ -1,5 +1,6 @@
 common/mgz_pkg.sv
 common/mgz_ram_pkg.sv
+bitdi/mgz_bitdi_pkg.sv
 bch/mgz_bch_gf_pkg.sv
 cellin/mgz_cellin_pkg.sv
 regs/mgz_regs_pkg.sv
@@ -12,11 +13,12 @@ bch/mgz_bch_search.sv
 bch/mgz_bch_syndrome.sv
 bitdi/mgz_bitdi.sv
 bitdi/mgz_bitdi_colrow.sv
-bitdi/mgz_bitdi_column.sv
+bitdi/mgz_bitdi_geometry.sv
+bitdi/mgz_bitdi_merge.sv
+bitdi/mgz_bitdi_parity.sv
 bitdi/mgz_bitdi_plan.sv
-bitdi/mgz_bitdi_reader.sv
-bitdi/mgz_bitdi_strided.sv
-bitdi/mgz_bitdi_tile.sv
+bitdi/mgz_bitdi_queue.sv
+bitdi/mgz_bitdi_rows.sv
 cellin/mgz_cellin.sv
 cellin/mgz_cellin_admit.sv
 cellin/mgz_cellin_buffer.sv

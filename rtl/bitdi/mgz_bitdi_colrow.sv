@@ -1,5 +1,6 @@
 module mgz_bitdi_colrow
   import mgz_pkg::*;
+  import mgz_bitdi_pkg::*;
 #(
     parameter  int unsigned STORE_ENTRIES  = 48,
     parameter  int unsigned STREAM_GROUPS  = 72,
@@ -46,7 +47,6 @@ module mgz_bitdi_colrow
   localparam int unsigned OFFSET_W = $clog2(CHUNK_LANES);
   localparam int unsigned LANE_W = $clog2(CIRC_SIZE);
   localparam int unsigned DELAY = 5;
-  localparam int unsigned STORE_W = $clog2(STORE_ENTRIES);
   localparam int unsigned CHUNK_BITS = CHUNK_LANES * LLR_W;
 
   // division by 360 and 24 through reciprocal products, which are exact for
@@ -62,12 +62,6 @@ module mgz_bitdi_colrow
   localparam int unsigned TW_ROWS = 3;
   localparam int unsigned TW_COLUMN = 40;
 
-  typedef struct packed {
-    logic [GROUP_W-1:0]  group;
-    logic [CHUNK_W-1:0]  chunk;
-    logic [OFFSET_W-1:0] offset;
-  } place_t;
-
   // a position with its group, then split into group and lane, on the way
   // to its place
   typedef struct packed {
@@ -80,12 +74,6 @@ module mgz_bitdi_colrow
     logic [LANE_W-1:0]  lane;
   } split_t;
 
-  typedef struct packed {
-    logic [SUBSLOT_W-1:0] subslot;
-    place_t place;
-    logic [OFFSET_W-1:0] first;
-    logic [CHUNK_BITS-1:0] data;
-  } piece_t;
 
   // frame geometry
   logic [BPC_W-1:0] bits_q;
@@ -141,7 +129,6 @@ module mgz_bitdi_colrow
   logic setup_role1_p3;
   logic setup_beyond_p3;
   logic [ROW_W-1:0] setup_parity_row_p3;
-  logic [POS_W-1:0] setup_offset_p3;
   logic [POS_W-1:0] info_bits;
   logic table_column;
   logic [TWORD_W-1:0] table_column_index;
@@ -189,7 +176,6 @@ module mgz_bitdi_colrow
       setup_role1_p3 <= setup_base_p2 > info_bits && setup_base_p2 <= info_bits + POS_W'(rows_q);
       setup_beyond_p3 <= setup_base_p2 > info_bits + POS_W'(rows_q);
       setup_parity_row_p3 <= (setup_base_p2 <= info_bits) ? ROW_W'(info_bits - setup_base_p2) : '0;
-      setup_offset_p3 <= setup_base_p2 - info_bits;
     end
     if (setup_valid_p3) begin
       setup_column_p4 <= setup_column_p3;
@@ -244,82 +230,47 @@ module mgz_bitdi_colrow
 
   assign pair_rows_q = (COLUMN_W + 1)'(bits_q) != columns_q;
 
-  // strided parity: the column that holds position K is the first parity
-  // stream and the column after it the second; their twists must be zero
+  // parity columns, the second stream's start and the geometry check
   logic [COLUMNS-1:0] role0_q;
   logic [COLUMNS-1:0] role1_q;
   logic [ROW_W-1:0] parity_row_q[COLUMNS];
-  logic stream_error_q;
-  logic second_stream_q;
-  logic divide_busy_q;
-  logic [4:0] divide_count_q;
-  logic [POS_W-1:0] divide_quotient_q;
-  logic [GROUP_W-1:0] divide_rest_q;
-  logic [POS_W-1:0] second_start_q;
-  logic setup_in_frame_p3;
-  logic [GROUP_W:0] divide_trial;
-  logic [8+RECIP_24_SHIFT-1:0] lane_scaled;
-  logic [CHUNK_W-1:0] lane_band;
-  logic [1:0] divide_settle_q;
-  logic [CHUNK_W-1:0] second_band_q;
-  logic [OFFSET_W-1:0] second_lane_q;
-  logic [STREAM_GROUP_W-1:0] second_group_q;
+  logic divide_pending;
+  logic geometry_settle_q;
 
-  assign setup_in_frame_p3 = setup_valid_p3 && (COLUMN_W + 1)'(setup_column_p3) < columns_q;
-  assign divide_trial = {divide_rest_q, divide_quotient_q[POS_W-1]};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      role0_q <= '0;
-      role1_q <= '0;
-      stream_error_q <= 1'b0;
-      second_stream_q <= 1'b0;
-      divide_busy_q <= 1'b0;
-      divide_count_q <= '0;
-      divide_quotient_q <= '0;
-      divide_rest_q <= '0;
-      second_start_q <= '0;
-    end else if (frame_start) begin
-      role0_q <= '0;
-      role1_q <= '0;
-      stream_error_q <= 1'b0;
-      second_stream_q <= 1'b0;
-      divide_busy_q <= 1'b0;
-    end else begin
-      if (setup_in_frame_p3 && reorder) begin
-        role0_q[setup_column_p3] <= setup_role0_p3;
-        role1_q[setup_column_p3] <= setup_role1_p3;
-        if ((setup_role0_p3 || setup_role1_p3) && setup_start_row_p3 != '0) begin
-          stream_error_q <= 1'b1;
-        end
-        if (setup_beyond_p3) begin
-          stream_error_q <= 1'b1;
-        end
-        if (setup_role1_p3) begin
-          second_stream_q <= 1'b1;
-          second_start_q <= setup_offset_p3;
-          divide_busy_q <= 1'b1;
-          divide_count_q <= 5'(POS_W);
-          divide_quotient_q <= setup_offset_p3;
-          divide_rest_q <= '0;
-        end
-      end else if (divide_busy_q) begin
-        // restoring division of the second stream's first parity index by Q,
-        // one quotient bit a cycle while the table set is still loading
-        divide_count_q <= divide_count_q - 1'b1;
-        if (divide_trial >= (GROUP_W + 1)'(parity_groups)) begin
-          divide_rest_q <= GROUP_W'(divide_trial - (GROUP_W + 1)'(parity_groups));
-          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b1};
-        end else begin
-          divide_rest_q <= GROUP_W'(divide_trial);
-          divide_quotient_q <= {divide_quotient_q[POS_W-2:0], 1'b0};
-        end
-        if (divide_count_q == 5'd1) begin
-          divide_busy_q <= 1'b0;
-        end
-      end
-    end
-  end
+  mgz_bitdi_geometry #(
+      .STREAM_GROUPS(STREAM_GROUPS)
+  ) u_geometry (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_start       (frame_start),
+      .frame_short       (frame_short),
+      .reorder           (reorder),
+      .parity_groups     (parity_groups),
+      .info_bits         (info_bits),
+      .table_valid       (table_valid),
+      .table_addr        (table_addr),
+      .table_data        (table_data[ROW_W-1:0]),
+      .bits              (bits_q),
+      .columns           (columns_q),
+      .rows              (rows_q),
+      .twist_error       (twist_error_q),
+      .covered           (covered_q),
+      .setup_valid_p3    (setup_valid_p3),
+      .setup_column_p3   (setup_column_p3),
+      .setup_start_row_p3(setup_start_row_p3),
+      .setup_role0_p3    (setup_role0_p3),
+      .setup_role1_p3    (setup_role1_p3),
+      .setup_beyond_p3   (setup_beyond_p3),
+      .roles             (role0_q),
+      .second_roles      (role1_q),
+      .divide_pending    (divide_pending),
+      .second_stream     (second_stream),
+      .second_band       (second_band),
+      .second_lane       (second_lane),
+      .second_group      (second_group),
+      .second_start      (second_start),
+      .geometry_error    (geometry_error)
+  );
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < COLUMNS; c++) begin
@@ -329,74 +280,14 @@ module mgz_bitdi_colrow
     end
   end
 
-  // the quotient is the second stream's first lane, the rest its first group;
-  // both are registered, and cells wait two cycles past the division, one for
-  // these registers and one for the thresholds that the parity readers build
-  assign lane_scaled = (8 + RECIP_24_SHIFT)'(divide_quotient_q[8:0]) * (8 + RECIP_24_SHIFT)'(RECIP_24);
-  assign lane_band = CHUNK_W'(lane_scaled >> RECIP_24_SHIFT);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      divide_settle_q <= '0;
-      second_band_q   <= '0;
-      second_lane_q   <= '0;
-      second_group_q  <= '0;
-    end else begin
-      divide_settle_q <= {divide_settle_q[0], divide_busy_q};
-      second_band_q   <= lane_band;
-      second_lane_q   <= OFFSET_W'(divide_quotient_q[8:0] - 9'(lane_band) * 9'(CHUNK_LANES));
-      second_group_q  <= STREAM_GROUP_W'(divide_rest_q);
-    end
-  end
-
-  assign second_stream = second_stream_q;
-  assign second_band   = second_band_q;
-  assign second_lane   = second_lane_q;
-  assign second_group  = second_group_q;
-  assign second_start  = second_start_q;
-
-  // the geometry must give one or two cells a row, whole rows, and a demux
-  // table that reaches every column
-  logic geometry_check;
-  logic geometry_error_q;
-  logic geometry_settle_q;
-
-  always_comb begin
-    logic [POS_W:0] frame_bits;
-    frame_bits = (POS_W + 1)'(rows_q) * (POS_W + 1)'(columns_q);
-    geometry_check = twist_error_q;
-    if (reorder && (stream_error_q || parity_groups > GROUP_W'(STREAM_GROUPS) || parity_groups == '0)) begin
-      geometry_check = 1'b1;
-    end
-    if (columns_q != (COLUMN_W + 1)'(bits_q) && columns_q != (COLUMN_W + 1)'(2 * bits_q)) begin
-      geometry_check = 1'b1;
-    end
-    if (columns_q > (COLUMN_W + 1)'(COLUMNS) || columns_q == '0) begin
-      geometry_check = 1'b1;
-    end
-    if (frame_bits != (frame_short ? (POS_W + 1)'(N_SHORT) : (POS_W + 1)'(N_NORMAL))) begin
-      geometry_check = 1'b1;
-    end
-    for (int c = 0; c < COLUMNS; c++) begin
-      if ((COLUMN_W + 1)'(c) < columns_q && !covered_q[c]) begin
-        geometry_check = 1'b1;
-      end
-    end
-  end
-
-  // the check is registered: it settles one cycle after the last column setup,
-  // still ahead of the first cell, and a frame's close waits for it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      geometry_error_q  <= 1'b1;
       geometry_settle_q <= 1'b0;
     end else begin
-      geometry_error_q  <= geometry_check;
       geometry_settle_q <= setup_valid_p5;
     end
   end
 
-  assign geometry_error = geometry_error_q;
   assign setup_busy = setup_valid_p1 || setup_valid_p2 || setup_valid_p3 || setup_valid_p4
       || setup_valid_p5 || geometry_settle_q;
 
@@ -443,24 +334,22 @@ module mgz_bitdi_colrow
   logic final_row;
   logic final_row_q;
   logic [COLUMNS-1:0] run_end_q;
-  logic [ROW_W-1:0] row_next;
-  logic [ROW_W-1:0] last_row_next;
+  logic [COLUMNS-1:0] parity_rows_q;
+  logic final_if_held;
+  logic final_if_stepped;
+  logic final_if_cleared;
 
-  // row ends are compared a cycle ahead, against the next row counters, to keep
-  // the row length off the input stall path
+  // row ends and the start of a column's parity rows are compared a cycle
+  // ahead, against the next row counters, to keep them off the input stall
+  // path. The final row flag is compared for each next row value and only then
+  // selected. It lags a change of the row count by one cycle, which falls in
+  // the table words, long before the frame's first cell.
   assign final_row = final_row_q;
 
   always_comb begin
-    row_next = row_q;
-    if (frame_abort || frame_start) begin
-      row_next = '0;
-    end else if (update_valid && advance && !(pair_rows_q && !half_q)) begin
-      row_next = row_q + 1'b1;
-    end
-    last_row_next = last_row_q;
-    if (table_valid && table_addr == TWORD_W'(TW_ROWS)) begin
-      last_row_next = table_data[ROW_W-1:0] - 1'b1;
-    end
+    final_if_held = row_q == last_row_q;
+    final_if_stepped = row_q + 1'b1 == last_row_q;
+    final_if_cleared = last_row_q == '0;
   end
 
   always_comb begin
@@ -469,8 +358,7 @@ module mgz_bitdi_colrow
     for (int c = 0; c < COLUMNS; c++) begin
       column_step[c] = update_valid && !geometry_error && (COLUMN_W + 1)'(c) < columns_q
           && source_half_q[c] == half_q;
-      column_parity[c] = reorder && (role0_q[c] || role1_q[c])
-          && column_row_q[c] >= parity_row_q[c];
+      column_parity[c] = reorder && (role0_q[c] || role1_q[c]) && parity_rows_q[c];
       column_write[c] = column_step[c] && !column_parity[c];
       if (column_step[c] && column_parity[c]) begin
         stream_want[role1_q[c]] = 1'b1;
@@ -485,7 +373,9 @@ module mgz_bitdi_colrow
   end
 
   // an occupied slot stalls even in the cycle that drains it, which keeps the
-  // drain arbiter and the boundary store off the input ready path
+  // drain arbiter and the boundary store off the input ready path. A run end
+  // in the row before the final row leaves the end slot full, so the final
+  // piece then takes the chunk slot.
   always_comb begin
     stall = 1'b0;
     for (int c = 0; c < COLUMNS; c++) begin
@@ -493,12 +383,12 @@ module mgz_bitdi_colrow
         stall = 1'b1;
       end
       if (column_write[c] && !column_chunk_end[c] && (column_run_end[c] || column_final[c])
-          && end_slot_valid_q[c]) begin
+          && end_slot_valid_q[c] && slot_valid_q[c]) begin
         stall = 1'b1;
       end
     end
     if ((stream_want != '0 && stream_stall)
-        || (update_valid && reorder && (divide_busy_q || divide_settle_q != '0))) begin
+        || (update_valid && reorder && divide_pending)) begin
       stall = 1'b1;
     end
   end
@@ -515,7 +405,13 @@ module mgz_bitdi_colrow
         end_slot_valid_q[c] <= 1'b0;
       end
     end else begin
-      final_row_q <= row_next == last_row_next;
+      if (frame_abort || frame_start) begin
+        final_row_q <= final_if_cleared;
+      end else if (update_valid && advance && !(pair_rows_q && !half_q)) begin
+        final_row_q <= final_if_stepped;
+      end else begin
+        final_row_q <= final_if_held;
+      end
       for (int c = 0; c < COLUMNS; c++) begin
         if (slot_taken[c]) begin
           slot_valid_q[c] <= 1'b0;
@@ -542,6 +438,8 @@ module mgz_bitdi_colrow
         end else if (column_write[c] && advance) begin
           if (column_chunk_end[c]) begin
             slot_valid_q[c] <= 1'b1;
+          end else if ((column_run_end[c] || column_final[c]) && end_slot_valid_q[c]) begin
+            slot_valid_q[c] <= 1'b1;
           end else if (column_run_end[c] || column_final[c]) begin
             end_slot_valid_q[c] <= 1'b1;
           end
@@ -558,22 +456,26 @@ module mgz_bitdi_colrow
         first_q[c] <= setup_start_p5.offset;
         column_row_q[c] <= setup_start_row_p5;
         run_end_q[c] <= setup_start_row_p5 == last_row_q;
+        parity_rows_q[c] <= setup_start_row_p5 >= parity_row_q[c];
       end else if (column_step[c] && advance) begin
         if (column_run_end[c]) begin
           place_q[c] <= base_q[c];
           first_q[c] <= base_q[c].offset;
           column_row_q[c] <= '0;
           run_end_q[c] <= last_row_q == '0;
+          parity_rows_q[c] <= parity_row_q[c] == '0;
         end else begin
           place_q[c] <= next_place(place_q[c]);
           column_row_q[c] <= column_row_q[c] + 1'b1;
           run_end_q[c] <= column_row_q[c] + 1'b1 == last_row_q;
+          parity_rows_q[c] <= column_row_q[c] + 1'b1 >= parity_row_q[c];
           if (column_chunk_end[c]) begin
             first_q[c] <= '0;
           end
         end
         gather_q[c] <= column_data[c];
-        if (!column_parity[c] && column_chunk_end[c]) begin
+        if (!column_parity[c] && (column_chunk_end[c]
+            || ((column_run_end[c] || column_final[c]) && end_slot_valid_q[c]))) begin
           slot_q[c].subslot <= subslot_q;
           slot_q[c].place <= place_q[c];
           slot_q[c].first <= first_q[c];
@@ -610,9 +512,8 @@ module mgz_bitdi_colrow
   piece_t pick;
   logic pick_valid;
   logic [COLUMN_W-1:0] pointer_q;
-  piece_t merge_q;
-  logic merge_valid_q;
   logic merge_hold;
+  logic merge_busy;
 
   // columns from the pointer upwards first, then from column 0; the grant is
   // one-hot and the hold only gates it, so the piece mux stays shallow
@@ -638,6 +539,22 @@ module mgz_bitdi_colrow
     pick_valid = !merge_hold && request != '0;
   end
 
+  // boundary store and output buffer
+  mgz_bitdi_merge #(
+      .STORE_ENTRIES(STORE_ENTRIES)
+  ) u_merge (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .frame_abort(frame_abort),
+      .piece_valid(pick_valid),
+      .piece      (pick),
+      .hold       (merge_hold),
+      .busy       (merge_busy),
+      .chunk_valid(chunk_valid),
+      .chunk      (chunk),
+      .chunk_grant(chunk_grant)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '0;
@@ -653,199 +570,10 @@ module mgz_bitdi_colrow
     end
   end
 
-  // boundary store: pieces of a chunk that a run boundary split wait here,
-  // matched by their chunk address, until the chunk is whole
-  logic [STORE_ENTRIES-1:0] store_valid_q;
-  logic [SUBSLOT_W-1:0] store_subslot_q[STORE_ENTRIES];
-  logic [GROUP_W-1:0] store_group_q[STORE_ENTRIES];
-  logic [CHUNK_W-1:0] store_chunk_q[STORE_ENTRIES];
-  logic [CHUNK_LANES-1:0] store_mask_q[STORE_ENTRIES];
-  logic [CHUNK_BITS-1:0] store_data_q[STORE_ENTRIES];
-
-  // the merge runs in two stages: the lookup finds the piece's entry (or a
-  // free one), the update merges it and writes the store or the output
-  piece_t update_q;
-  logic update_valid_q;
-  logic update_hit_q;
-  logic update_whole_q;
-  logic [STORE_W-1:0] update_index_q;
-  logic update_hold;
-  logic update_alloc;
-
-  // lookup
-  logic [CHUNK_LANES-1:0] piece_mask;
-  logic piece_whole;
-  logic same_as_update;
-  logic hit;
-  logic [STORE_W-1:0] hit_index;
-  logic [STORE_ENTRIES-1:0] taken;
-  logic free_found;
-  logic [STORE_W-1:0] free_index;
-
-  // an entry that the update allocates in this cycle is already taken for the
-  // lookup, and a later piece of the same chunk is sent to it
-  assign update_alloc = update_valid_q && !update_hit_q && !update_whole_q;
-  assign same_as_update = update_q.subslot == merge_q.subslot
-      && update_q.place.group == merge_q.place.group && update_q.place.chunk == merge_q.place.chunk;
-
-  always_comb begin
-    for (int e = 0; e < CHUNK_LANES; e++) begin
-      piece_mask[e] = OFFSET_W'(e) >= merge_q.first && OFFSET_W'(e) <= merge_q.place.offset;
-    end
-    piece_whole = &piece_mask;
-    taken = store_valid_q;
-    if (update_alloc) begin
-      taken[update_index_q] = 1'b1;
-    end
-    hit = 1'b0;
-    hit_index = '0;
-    free_found = 1'b0;
-    free_index = '0;
-    for (int s = STORE_ENTRIES - 1; s >= 0; s--) begin
-      if (store_valid_q[s] && store_subslot_q[s] == merge_q.subslot
-          && store_group_q[s] == merge_q.place.group && store_chunk_q[s] == merge_q.place.chunk) begin
-        hit = 1'b1;
-        hit_index = STORE_W'(s);
-      end
-      if (!taken[s]) begin
-        free_found = 1'b1;
-        free_index = STORE_W'(s);
-      end
-    end
-    if (update_alloc && same_as_update) begin
-      hit = 1'b1;
-      hit_index = update_index_q;
-    end
-  end
-
-  // update
-  logic [CHUNK_LANES-1:0] update_mask;
-  logic [CHUNK_LANES-1:0] merged_mask;
-  logic [CHUNK_BITS-1:0] merged_data;
-  logic merged_full;
-
-  always_comb begin
-    for (int e = 0; e < CHUNK_LANES; e++) begin
-      update_mask[e] = OFFSET_W'(e) >= update_q.first && OFFSET_W'(e) <= update_q.place.offset;
-    end
-    merged_mask = update_mask | (update_hit_q ? store_mask_q[update_index_q] : '0);
-    merged_data = update_hit_q ? store_data_q[update_index_q] : '0;
-    for (int e = 0; e < CHUNK_LANES; e++) begin
-      if (update_mask[e]) begin
-        merged_data[LLR_W*e+:LLR_W] = update_q.data[LLR_W*e+:LLR_W];
-      end
-    end
-    merged_full = &merged_mask;
-  end
-
-  // a whole chunk waits in a two-entry output buffer, so the grant never
-  // reaches back into the store
-  localparam int unsigned OUT_ENTRIES = 2;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_ENTRIES + 1);
-
-  logic [OUT_COUNT_W-1:0] out_count_q;
-  mgz_chunk_t out_head_q;
-  mgz_chunk_t out_tail_q;
-  mgz_chunk_t out_new;
-  logic out_full;
-  logic out_push;
-  logic out_pop;
-
-  // the holds look only at registers: the update waits while the buffer is
-  // full, whole or not, and the lookup while the store has no free entry,
-  // which its sizing rules out (the checker watches for it)
-  assign out_full = out_count_q == OUT_COUNT_W'(OUT_ENTRIES);
-  assign update_hold = update_valid_q && out_full;
-  assign merge_hold = merge_valid_q && (update_hold || (!piece_whole && !free_found));
-  assign out_push = update_valid_q && !update_hold && merged_full;
-  assign out_pop = chunk_grant && chunk_valid;
-
-  always_comb begin
-    out_new = '0;
-    out_new.kind = CHUNK_DATA;
-    out_new.subslot = update_q.subslot;
-    out_new.group = update_q.place.group;
-    out_new.chunk = update_q.place.chunk;
-    out_new.data = merged_data;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_count_q <= '0;
-    end else if (frame_abort) begin
-      out_count_q <= '0;
-    end else if (out_push != out_pop) begin
-      out_count_q <= out_push ? out_count_q + 1'b1 : out_count_q - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_pop) begin
-      out_head_q <= (out_push && out_count_q == OUT_COUNT_W'(1)) ? out_new : out_tail_q;
-    end else if (out_push && out_count_q == '0) begin
-      out_head_q <= out_new;
-    end
-    if (out_push && !out_pop && out_count_q == OUT_COUNT_W'(1)) begin
-      out_tail_q <= out_new;
-    end
-  end
-
-  assign chunk_valid = out_count_q != '0;
-  assign chunk = out_head_q;
-
-  // stage and store control
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_valid_q  <= 1'b0;
-      update_valid_q <= 1'b0;
-      store_valid_q  <= '0;
-    end else if (frame_abort) begin
-      merge_valid_q  <= 1'b0;
-      update_valid_q <= 1'b0;
-      store_valid_q  <= '0;
-    end else begin
-      if (!merge_hold) begin
-        merge_valid_q <= pick_valid;
-      end
-      if (!update_hold) begin
-        update_valid_q <= merge_valid_q && !merge_hold;
-      end
-      if (update_valid_q && !update_hold) begin
-        if (merged_full && update_hit_q) begin
-          store_valid_q[update_index_q] <= 1'b0;
-        end else if (!merged_full) begin
-          store_valid_q[update_index_q] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!merge_hold && pick_valid) begin
-      merge_q <= pick;
-    end
-    if (merge_valid_q && !merge_hold) begin
-      update_q <= merge_q;
-      update_hit_q <= hit;
-      update_whole_q <= piece_whole;
-      update_index_q <= hit ? hit_index : free_index;
-    end
-    for (int s = 0; s < STORE_ENTRIES; s++) begin
-      if (update_valid_q && !update_hold && !merged_full && STORE_W'(s) == update_index_q) begin
-        store_subslot_q[s] <= update_q.subslot;
-        store_group_q[s] <= update_q.place.group;
-        store_chunk_q[s] <= update_q.place.chunk;
-        store_mask_q[s] <= merged_mask;
-        store_data_q[s] <= merged_data;
-      end
-    end
-  end
-
   assign cells_pending = delay_valid_q != '0;
 
   always_comb begin
-    busy = merge_valid_q || update_valid_q || (store_valid_q != '0) || (delay_valid_q != '0)
-        || (out_count_q != '0);
+    busy = merge_busy || (delay_valid_q != '0);
     busy = busy || (slot_valid_q != '0) || (end_slot_valid_q != '0);
   end
 
