@@ -13,10 +13,24 @@ model-test:
 model-slow:
 	cd $(MODEL_DIR) && MODEL_SUITE=model-slow $(PYTEST) -q -m slow tests
 
+MODEL_SOURCES := $(wildcard $(MODEL_DIR)/mgzmodel/*.py)
+MODEL_JOBS ?= $(shell nproc)
+MODEL_VECTOR_STAMP = $(MODEL_BUILD)/vectors/.complete
+# cases a process, so that MODEL_JOBS processes share the list
+model_batch = $(shell echo $$(( ($(words $(MODEL_CASES)) + $(MODEL_JOBS) - 1) / $(MODEL_JOBS) )))
+
+# the stamp is written only when every case was generated
 model-vectors:
 	@mkdir -p $(MODEL_BUILD)/vectors
+	@rm -f $(MODEL_VECTOR_STAMP)
 	@for case in $(MODEL_CASES); do rm -rf $(MODEL_BUILD)/vectors/$$(basename $$case .json); done
-	cd $(MODEL_DIR) && $(PYTHON) -m mgzmodel.vectors --into $(MODEL_BUILD)/vectors $(abspath $(MODEL_CASES))
+	cd $(MODEL_DIR) && printf '%s\n' $(abspath $(MODEL_CASES)) | \
+	  xargs -P $(MODEL_JOBS) -n $(model_batch) $(PYTHON) -m mgzmodel.vectors --into $(MODEL_BUILD)/vectors
+	@touch $(MODEL_VECTOR_STAMP)
+
+# made again only when a case or the model changed
+$(MODEL_BUILD)/vectors/.complete: $(MODEL_CASES) $(MODEL_SOURCES)
+	@$(MAKE) --no-print-directory model-vectors
 
 model-codes:
 	@mkdir -p $(MODEL_BUILD)

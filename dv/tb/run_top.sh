@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# runs top-level tests one process each and ends with "N passed, N failed"
+# runs top-level tests one process each, TB_JOBS at a time, and ends with
+# "N passed, N failed"
 # usage: run_top.sh LOG_DIR TEST... with TB_RUN set to the command that runs
 # one test (it gets +TEST=, +VECTORS= and the seed options appended)
 set -u
@@ -16,6 +17,7 @@ mkdir -p "$log_dir"
 # each starts the design from a random state of its own
 : "${TB_STATE_OPTION:=}"
 : "${TB_STATE_TESTS:=}"
+: "${TB_JOBS:=$(nproc)}"
 
 passed=0
 failed=0
@@ -30,18 +32,35 @@ if ! command -v "$runner" >/dev/null 2>&1; then
   echo "0 passed, $# failed (simulator build missing)"
   exit 1
 fi
-for test in "$@"; do
-  # a fixed seed for each test, taken from its name
-  seed=$(( $(printf '%s' "$test" | cksum | cut -d' ' -f1) % 100000 + 1 ))
-  log="$log_dir/$test.log"
-  state=""
+# a fixed seed for each test, taken from its name
+test_seed() {
+  echo $(( $(printf '%s' "$1" | cksum | cut -d' ' -f1) % 100000 + 1 ))
+}
+
+run_one() {
+  local test=$1 seed state=""
+  seed=$(test_seed "$test")
   if [ -n "$TB_STATE_OPTION" ] && [[ " $TB_STATE_TESTS " == *" $test "* ]]; then
     state="${TB_STATE_OPTION}${seed}"
   fi
   # shellcheck disable=SC2086
   timeout "$TB_TIMEOUT" $TB_RUN +TEST="$test" +VECTORS="$TB_VECTORS" \
-    ${TB_SEED_OPTION}${seed} $state $TB_EXTRA >"$log" 2>&1
-  rc=$?
+    ${TB_SEED_OPTION}${seed} $state $TB_EXTRA >"$log_dir/$test.log" 2>&1
+  echo $? >"$log_dir/$test.rc"
+}
+
+# run, then judge in list order
+for test in "$@"; do
+  rm -f "$log_dir/$test.rc"
+  while [ "$(jobs -rp | wc -l)" -ge "$TB_JOBS" ]; do wait -n; done
+  run_one "$test" &
+done
+wait
+
+for test in "$@"; do
+  seed=$(test_seed "$test")
+  log="$log_dir/$test.log"
+  rc=$(cat "$log_dir/$test.rc" 2>/dev/null || echo 255)
   reason=""
   # an assertion or simulator error fails the test even if the simulator
   # was told to carry on past it

@@ -56,7 +56,7 @@ tb-build:
 
 tb-vectors:
 	@mkdir -p $(TB_DIR)
-	-@$(MAKE) --no-print-directory model-vectors > $(TB_DIR)/vectors.log 2>&1 || \
+	-@$(MAKE) --no-print-directory $(MODEL_VECTOR_STAMP) > $(TB_DIR)/vectors.log 2>&1 || \
 	  echo "vector generation failed, see $(TB_DIR)/vectors.log"
 
 # Verilator's run and the project simulator's run of the same sources;
@@ -89,9 +89,9 @@ test-top-sim: tb-vectors
 test-top-large:
 	@$(MAKE) --no-print-directory test-top TB_CONFIG=large
 
-# one test alone; vectors are made only when missing
+# one test alone; vectors are made only when out of date
 $(addprefix test-top-,$(TOP_TESTS)): test-top-%:
-	@test -d $(TB_VECTORS) || $(MAKE) --no-print-directory tb-vectors
+	@$(MAKE) --no-print-directory tb-vectors
 	$(if $(TOP_SIM_RUN),,-@$(MAKE) --no-print-directory $(TB_OBJ)/Vtb)
 	@$(TB_DEFAULT_RUN) $*
 
