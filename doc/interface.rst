@@ -81,7 +81,12 @@ Clocks and resets
 -----------------
 
 The core and satellite clocks are asynchronous. Only the satellite cell FIFO
-and the two reset states cross between them. Each reset is asserted
+and the two reset states cross between them. The core clock must run at its
+rate whenever the satellite port is out of reset, because the satellite port
+never waits and its eight-entry clock crossing is emptied by the core side.
+Cells that arrive while the core clock is stopped or slower than the port
+clock are lost once the crossing is full, and are counted as overflow losses
+(see Overflow). Each reset is asserted
 asynchronously and released inside the block through a two-stage
 synchronizer, so the logic behind a port leaves reset on the second rising
 edge of its clock after the reset input rises.

@@ -74,7 +74,10 @@ module mgz_cellin_mem_cells
   logic [AXI_ADDR_W-1:0] next_addr_q;
 
   logic [BURST_W:0] burst_room;
+  logic [BURST_W:0] burst_size;
   logic [BURST_W:0] burst_beats;
+  logic [BURST_W:0] burst_beats_q;
+  logic burst_known_q;
   logic issue;
   logic beat_arrives;
   logic buffer_push;
@@ -97,13 +100,26 @@ module mgz_cellin_mem_cells
   mgz_frame_hdr_t frame_hdr;
   mgz_frame_err_e abort_err;
 
-  // bursts stay inside one block of BURST_BEATS beats, so none crosses 4 KB
+  // bursts stay inside one block of BURST_BEATS beats, so none crosses 4 KB;
+  // the size is registered and known one cycle after the address moves, which
+  // costs nothing since a burst takes at least one cycle a beat to return
   assign burst_room = (BURST_W + 1)'(BURST_BEATS)
       - (BURST_W + 1)'(issue_addr_q[BEAT_BYTES_W+:BURST_W]);
-  assign burst_beats = ((BEATS_W)'(burst_room) < issue_left_q) ? burst_room
+  assign burst_size = ((BEATS_W)'(burst_room) < issue_left_q) ? burst_room
       : (BURST_W + 1)'(issue_left_q);
+  assign burst_beats = burst_beats_q;
 
-  assign cells_ar_req = (issue_left_q != '0) && !read_error_q
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_beats_q <= '0;
+      burst_known_q <= 1'b0;
+    end else begin
+      burst_beats_q <= burst_size;
+      burst_known_q <= !(frame_start || issue || read_error_q);
+    end
+  end
+
+  assign cells_ar_req = burst_known_q && (issue_left_q != '0) && !read_error_q
       && ((BUFFER_W + 2)'(buffer_stored) + (BUFFER_W + 2)'(outstanding_q)
           + (BUFFER_W + 2)'(burst_beats) <= (BUFFER_W + 2)'(BUFFER_BEATS));
   assign cells_ar_addr = issue_addr_q;

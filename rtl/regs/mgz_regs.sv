@@ -107,6 +107,7 @@ module mgz_regs
   mgz_err_t err_enable_q;
   mgz_err_t err_set;
   logic [31:0] refused_writes_q;
+  logic refused_q;
   logic [GAP_TIMEOUT_W-1:0] sat_gap_timeout_q;
   mgz_readback_req_t rb_select_q;
   logic engine_idle_q;
@@ -261,11 +262,16 @@ module mgz_regs
     end
   end
 
+  // the refusal is registered before the count, as for the other counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      refused_q        <= 1'b0;
       refused_writes_q <= '0;
-    end else if (axil_regs_refused) begin
-      refused_writes_q <= refused_writes_q + 1'b1;
+    end else begin
+      refused_q <= axil_regs_refused;
+      if (refused_q) begin
+        refused_writes_q <= refused_writes_q + 1'b1;
+      end
     end
   end
 
