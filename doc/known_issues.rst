@@ -36,6 +36,15 @@ a gap in its bench that needs a new test.
 - ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
   The lane writes its loss marker flag in the cycle it leaves the idle state,
   before any state reads it, so its reset value is never observed.
+
+The proofs of ``make mutants-equiv`` are SymbiYosys miters (``abc pdr``), not
+runs of eqy or mcy. eqy matches the two designs' state and cuts its
+partitions there, which no reset-value mutant survives, and with the lane
+wrapped in a common reset and every state left unmatched it splits the
+observed outputs into over 160 single-bit partitions that did not finish in
+8 minutes. Counted as waivers rather than proofs, M07, M19 and M30 are three
+equivalent mutants, one more than the two waivers allowed; each one's mutated
+line is redundant logic, and none is removed to make its row disappear.
 - ``mutant M21``: equivalent, not proved yet. The syndrome skip flag is read
   only while the syndrome stage holds a frame, and accepting a frame writes
   it, so its reset value never reaches an output.
@@ -92,7 +101,11 @@ Missed targets
 - Clock: the synthesis estimate of the whole large build misses 2,222 ps by
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
   and seven units miss on the ideal-clock figure of their netlist
-  (``make synth-<unit>``). No layout has been run.
+  (``make synth-<unit>``). No layout has been run. The cell input, demapper
+  and register units meet the estimate (14, 28 and 5 ps to spare) and miss
+  the ideal-clock figure by 138, 247 and 175 ps, on the memory lane's read
+  credit check, the demapper's weight product and the statistics increment
+  (``make synth-cellin``, ``make synth-demap``, ``make synth-regs``).
 - Throughput: the 92% issue share and the 8% hazard share are measured on
   the decoder alone with an ideal pool (``make test-decoder-issue``,
   ``make test-decoder-hazard``), not yet at the top level with 40 frames of

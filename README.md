@@ -74,6 +74,8 @@ What is not built or not yet checked is listed in `doc/known_issues.rst`.
 | --- | --- | --- | --- |
 | circulant issue share, 40 back-to-back normal rate-3/4 frames, decoder alone | at least 92% | 99.72% large, 99.85% small | `make test-decoder-issue` |
 | hazard stalls, every team code, decoder alone | at most 8% | at most 0.67% large, 0.49% small | `make test-decoder-hazard` |
+| cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames | none | none | `make sim-inpath` |
+| idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
 | worst setup slack of the large build, synthesis estimate at the slow corner | 0 ps at 2,222 ps | -310 ps | `make synth` |
 
