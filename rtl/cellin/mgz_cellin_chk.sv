@@ -81,8 +81,7 @@ module mgz_cellin_chk
 
   // fifos
   crossing_written_with_room :
-  assert property (@(posedge sat_clk) disable iff (!sat_rst_n)
-    crossing_write |-> !crossing_full);
+  assert property (@(posedge sat_clk) disable iff (!sat_rst_n) crossing_write |-> !crossing_full);
 
   sat_fifo_push_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) sat_fifo_push |-> sat_fifo_room);

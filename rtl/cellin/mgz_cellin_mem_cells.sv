@@ -301,7 +301,7 @@ module mgz_cellin_mem_cells
             state_q <= CELLS_IDLE;
           end
         end
-        default: state_q <= CELLS_IDLE;
+        default:    state_q <= CELLS_IDLE;
       endcase
       if (frame_start) begin
         grant_q       <= next_grant_q;

@@ -209,7 +209,7 @@ module mgz_cellin_mem_ring
             endcase
           end
         end
-        default: state_q <= RING_SELECT;
+        default:      state_q <= RING_SELECT;
       endcase
     end
   end

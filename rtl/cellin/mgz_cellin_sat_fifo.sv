@@ -76,13 +76,13 @@ module mgz_cellin_sat_fifo
   assign port_start = s_axis_tuser[0];
 
   always_comb begin
-    crossing_write = 1'b0;
-    crossing_entry = '{marker: 1'b0, tuser: s_axis_tuser, tdata: s_axis_tdata};
+    crossing_write  = 1'b0;
+    crossing_entry  = '{marker: 1'b0, tuser: s_axis_tuser, tdata: s_axis_tdata};
     port_lose_cells = 1'b0;
     port_lose_start = 1'b0;
     if (port_marker_due && !crossing_full) begin
-      crossing_write = 1'b1;
-      crossing_entry = '{marker: 1'b1, tuser: port_marker_tuser, tdata: port_marker_tdata};
+      crossing_write  = 1'b1;
+      crossing_entry  = '{marker: 1'b1, tuser: port_marker_tuser, tdata: port_marker_tdata};
       port_lose_start = port_take && port_start;
     end else if (port_take) begin
       if (port_marker_due) begin

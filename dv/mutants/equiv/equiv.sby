@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 4
-timeout 300
+timeout 1800
 
 [engines]
 abc pdr

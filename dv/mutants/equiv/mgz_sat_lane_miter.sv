@@ -17,21 +17,21 @@ module mgz_sat_lane_miter
 );
 
   typedef struct packed {
-    logic                            fifo_pop;
-    logic                            admit_req;
-    mgz_cellin_sat_req_t             admit_req_data;
-    logic                            push;
-    mgz_beat_e                       kind;
-    logic                            last;
-    logic [BEAT_PAYLOAD_W-1:0]       payload;
-    logic                            tbl_start;
-    logic [TSET_W-1:0]               tbl_set;
-    logic                            tbl_bank;
-    mgz_stat_evt_t                   evt;
-    logic                            sat_drop;
-    logic                            sat_protocol;
-    logic [STREAMS-1:0]              stream_busy;
-    logic                            idle;
+    logic                      fifo_pop;
+    logic                      admit_req;
+    mgz_cellin_sat_req_t       admit_req_data;
+    logic                      push;
+    mgz_beat_e                 kind;
+    logic                      last;
+    logic [BEAT_PAYLOAD_W-1:0] payload;
+    logic                      tbl_start;
+    logic [TSET_W-1:0]         tbl_set;
+    logic                      tbl_bank;
+    mgz_stat_evt_t             evt;
+    logic                      sat_drop;
+    logic                      sat_protocol;
+    logic [STREAMS-1:0]        stream_busy;
+    logic                      idle;
   } lane_out_t;
 
   lane_out_t original;
