@@ -9,8 +9,35 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. Two reach checks of ``make
-formal``, which is not part of CI, fail:
+These top-level tests of ``make test`` fail:
+
+- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
+  (two parity columns, Q = 72) that another memory frame follows closely
+  never leaves the pool, and no later frame comes out; alone it decodes
+  correctly. Both builds.
+- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
+  normal rate-3/5 frame, which a short frame follows. Both builds.
+- ``test-top sat_overflow_loss``: with the core clock stopped while the
+  satellite port sends, the cells and the two frame starts lost past the
+  FIFO are not counted as OVERFLOW and spend no index; the first frame is
+  counted as EARLY_START at the next frame start. Stopping the core clock is
+  the only way the ports can fill the FIFO, and the specification does not
+  say whether the port must account for losses then.
+- ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
+  3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
+  deinterleaver, so the case stops after its third frame. The memory lane
+  also leaves 77 cycles between back-to-back frames, 12 of them idle, where
+  the specification allows only the 65 header and table words. The three
+  frames that reached the demapper were taken without a stall.
+- ``test-top input_rate``: with both lanes at once the demapper takes every
+  cell without a stall, but in the large build the bit deinterleaver refuses
+  satellite-lane LLR beats for 1 or 2 cycles inside four of the nine
+  satellite frames (8PSK 3/5 and 16APSK 3/4 in DVB-S2 style, 16-QAM and
+  64-QAM), which the demapper's queue absorbs, and the memory lane leaves 2
+  to 12 idle cycles between back-to-back frames besides the 65 header and
+  table words.
+
+Two reach checks of ``make formal``, which is not part of CI, fail:
 
 - ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
   reach a frame that waits on the previous frame's write, so the hazard
@@ -86,8 +113,6 @@ These do not fail a test today.
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
   (``tb_bch_bm`` in ``make test-bch``).
-- Interrupt coalescing is tested at the top level with a count of 1 only, and
-  pause, flush and bypass have no top-level test.
 
 Missed targets
 --------------
@@ -106,10 +131,6 @@ Missed targets
   the ideal-clock figure by 138, 247 and 175 ps, on the memory lane's read
   credit check, the demapper's weight product and the statistics increment
   (``make synth-cellin``, ``make synth-demap``, ``make synth-regs``).
-- Throughput: the 92% issue share and the 8% hazard share are measured on
-  the decoder alone with an ideal pool (``make test-decoder-issue``,
-  ``make test-decoder-hazard``), not yet at the top level with 40 frames of
-  the ``top_throughput`` case.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -127,9 +148,6 @@ Features not built yet
   ``make coverage`` does not exist yet;
   ``make pnr``, the equivalence check of routed netlists and the gate-level
   test have not been run.
-- The galois parity check of converged frames runs on the model's frames and
-  in the decoder bench, not on the records that the top-level testbench dumps,
-  which carry only the corrected data bits.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its parity tiles, accumulators and boundary
@@ -138,10 +156,5 @@ Features not built yet
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and
   that such a read returns the old word.
-- The top-level throughput test (``top_throughput``, 40 decoder-bound frames
-  on eight streams) exists as a model case but has no testbench run yet.
 - Covering tests of the design review still planned: a formal proof of no
-  read with a write in flight across a frame switch (R-01), a shadow-bank
-  rewrite during a stream that alternates codes (R-03), more (code,
-  modulation) pairs than code slots (R-05), and the ``s2_tiles`` and
-  ``top_throughput`` cases at the top level (R-07, R-09).
+  read with a write in flight across a frame switch (R-01).

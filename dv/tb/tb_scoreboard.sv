@@ -14,7 +14,32 @@ module tb_scoreboard #(
   int unsigned records_failed = 0;
   int unsigned records_unexpected = 0;
 
+  // records that may be discarded (flush, satellite drop); a missing one is
+  // skipped when a later record of its stream arrives
+  bit optional[int unsigned];
+  int unsigned optional_skipped[STREAMS];
+
   int dump_fd = 0;
+
+  // status fields of the records taken from the output rings
+  covergroup record_cg with function sample (logic lane_bit, logic short_bit, logic bypass_bit,
+                                             logic [1:0] stop_code, logic [4:0] bch_code, logic [3:0] error_code);
+    cp_lane: coverpoint lane_bit {bins memory = {1'b0}; bins satellite = {1'b1};}
+    cp_size: coverpoint short_bit {bins normal = {1'b0}; bins short_frame = {1'b1};}
+    cp_bypass: coverpoint bypass_bit {bins decoded = {1'b0}; bins bypass = {1'b1};}
+    cp_stop: coverpoint stop_code {
+      bins converged = {2'd0}; bins cap = {2'd1}; bins budget = {2'd2}; bins none = {2'd3};
+    }
+    cp_bch: coverpoint bch_code {
+      bins clean = {5'd0}; bins corrected = {[5'd1 : 5'd12]}; bins failed = {[5'd16 : 5'd31]};
+    }
+    cp_error: coverpoint error_code {
+      bins none = {4'd0}; bins table_error = {4'd1}; bins cell_read = {4'd2};
+      bins cell_count = {4'd3}; bins code_invalid = {4'd4};
+    }
+  endgroup
+
+  record_cg record_cover = new;
 
   function automatic int unsigned key(int unsigned stream, int unsigned index);
     return (stream << 16) | (index & 'hFFFF);
@@ -22,7 +47,9 @@ module tb_scoreboard #(
 
   function automatic void reset_expectations();
     expected.delete();
+    optional.delete();
     foreach (expected_order[s]) expected_order[s].delete();
+    foreach (optional_skipped[s]) optional_skipped[s] = 0;
   endfunction
 
   // one 32-bit hex word a line, # lines skipped
@@ -109,13 +136,36 @@ module tb_scoreboard #(
     expected_order[stream].push_back(index & 'hFFFF);
   endfunction
 
+  function automatic void expect_optional(int unsigned stream, int unsigned index);
+    expected_order[stream].push_back(index & 'hFFFF);
+    optional[key(stream, index)] = 1'b1;
+  endfunction
+
+  function automatic bit is_optional(int unsigned stream, int unsigned index);
+    return optional.exists(key(stream, index));
+  endfunction
+
+  // optional records still due at the end were discarded
+  function automatic void close_optional(int unsigned stream);
+    while (expected_order[stream].size() != 0 &&
+           is_optional(stream, expected_order[stream][$])) begin
+      void'(expected_order[stream].pop_back());
+      optional_skipped[stream]++;
+    end
+  endfunction
+
+  // records still due, optional ones not counted
   function automatic int unsigned outstanding(int unsigned stream);
-    return expected_order[stream].size();
+    int unsigned count = 0;
+    for (int unsigned n = 0; n < expected_order[stream].size(); n++) begin
+      if (!is_optional(stream, expected_order[stream][n])) count++;
+    end
+    return count;
   endfunction
 
   function automatic int unsigned outstanding_total();
     int unsigned total = 0;
-    foreach (expected_order[s]) total += expected_order[s].size();
+    foreach (expected_order[s]) total += outstanding(s);
     return total;
   endfunction
 
@@ -146,6 +196,10 @@ module tb_scoreboard #(
     int unsigned mismatches = 0;
     word_queue_t want;
     records_checked++;
+    if (seen.size() >= 2) begin
+      record_cover.sample(seen[0][28], seen[0][19], seen[0][27], seen[1][9:8], seen[1][14:10],
+                          seen[1][19:16]);
+    end
     index = 32'(seen[0][15:0]);
     dump(stream, index, seen);
     if (seen[0][18:16] != 3'(stream)) begin
@@ -158,6 +212,11 @@ module tb_scoreboard #(
       return;
     end
     expected_index = expected_order[stream].pop_front();
+    while (index != expected_index && is_optional(stream, expected_index) &&
+           expected_order[stream].size() != 0) begin
+      optional_skipped[stream]++;
+      expected_index = expected_order[stream].pop_front();
+    end
     if (index != expected_index) begin
       records_failed++;
       tb_error($sformatf("stream %0d: record index %0d where %0d was due (lost, duplicated or out of order)",
