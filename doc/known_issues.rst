@@ -17,18 +17,11 @@ These top-level tests of ``make test`` fail:
   correctly. Both builds.
 - ``test-top modes_alternate``: the same hang at the stream's second 8PSK
   normal rate-3/5 frame, which a short frame follows. Both builds.
-- ``test-top sat_overflow_loss``: with the core clock stopped while the
-  satellite port sends, the cells and the two frame starts lost past the
-  FIFO are not counted as OVERFLOW and spend no index; the first frame is
-  counted as EARLY_START at the next frame start. Stopping the core clock is
-  the only way the ports can fill the FIFO, and the specification does not
-  say whether the port must account for losses then.
 - ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
   3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
   deinterleaver, so the case stops after its third frame. The memory lane
-  also leaves 77 cycles between back-to-back frames, 12 of them idle, where
-  the specification allows only the 65 header and table words. The three
-  frames that reached the demapper were taken without a stall.
+  leaves exactly the 65 header and table words between back-to-back frames.
+  The frames that reached the demapper were taken without a stall.
 - ``test-top input_rate``: with both lanes at once the demapper takes every
   cell without a stall, but in the large build the bit deinterleaver refuses
   satellite-lane LLR beats for 1 or 2 cycles inside four of the nine
