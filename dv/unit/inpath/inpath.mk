@@ -4,25 +4,33 @@ INPATH_OUT := $(BUILD)/inpath
 INPATH_RTL := \
   rtl/common/mgz_pkg.sv \
   rtl/common/mgz_ram_pkg.sv \
+  rtl/bitdi/mgz_bitdi_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \
-  rtl/bitdi/mgz_bitdi_tile.sv \
   rtl/bitdi/mgz_bitdi_plan.sv \
-  rtl/bitdi/mgz_bitdi_reader.sv \
+  rtl/bitdi/mgz_bitdi_queue.sv \
+  rtl/bitdi/mgz_bitdi_rows.sv \
+  rtl/bitdi/mgz_bitdi_parity.sv \
   rtl/bitdi/mgz_bitdi_colrow.sv \
-  rtl/bitdi/mgz_bitdi_strided.sv \
-  rtl/bitdi/mgz_bitdi_column.sv \
+  rtl/bitdi/mgz_bitdi_geometry.sv \
+  rtl/bitdi/mgz_bitdi_merge.sv \
   rtl/bitdi/mgz_bitdi.sv
 
-INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv
+INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
+  rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv
 
 # testbench style warnings are not lint findings of the design
 INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module tb_inpath
 
 # scenario:seed:plusargs; no_stall=1 runs hold the pool ready and require one
-# cell every cycle
+# cell every cycle, idle=N runs keep the checkers armed over N cycles of the
+# reset state before the first beat, and reset_mid resets in mid-traffic;
+# close_hold=N holds the pool for N cycles at every frame close, and
+# expect_stall names the guards a run must reach (1 parity band guard, 2
+# column-row slot-full stall, 4 header held for a lane's last cells, 8 close
+# held for the column setup)
 INPATH_RUNS := \
   qpsk_seq:1:+no_stall=1 \
   qpsk_par:2:+no_stall=1 \
@@ -44,7 +52,19 @@ INPATH_RUNS := \
   reset_idle:18:+idle=3000+ready=70 \
   reset_idle:19:+idle=3000+no_stall=1 \
   reset_mid:20:+no_stall=1 \
-  reset_mid:21:+ready=60+hold=3000+gap=10
+  reset_mid:21:+ready=60+hold=3000+gap=10 \
+  colrow_back_to_back:30:+close_hold=600+expect_stall=4 \
+  column_row_pieces:31:+no_stall=1 \
+  column_row_pieces:39:+ready=50+hold=2000+gap=5 \
+  column_row_run_ends:32:+no_stall=1 \
+  colrow_setup_close:33:+no_stall=1+expect_stall=8 \
+  parity_guard:34:+ready=45+expect_stall=1
+
+# runs that fail today and are listed in the known issues; they run in
+# test-inpath only, so that the mutant runs in the simulator never count a
+# failure that is already there as a kill
+INPATH_KNOWN_RUNS := \
+  colrow_back_to_back:38:+no_stall=1
 
 .PHONY: test-inpath lint-inpath
 
@@ -56,7 +76,7 @@ $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpat
 
 test-inpath: $(INPATH_OUT)/obj/Vtb_inpath
 	@passed=0; failed=0; \
-	for run in $(INPATH_RUNS); do \
+	for run in $(INPATH_RUNS) $(INPATH_KNOWN_RUNS); do \
 	  IFS=: read -r scenario seed args <<<"$$run"; \
 	  name=$$scenario-$$seed; dir=$(INPATH_OUT)/$$name; \
 	  if ! python3 $(INPATH_DIR)/inpath_ref.py $$scenario $$dir --seed $$seed > $$dir.log 2>&1 \
