@@ -55,7 +55,9 @@ a gap in its bench that needs a new test.
   counter is zero at every frame's first cell either way.
 - ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
   The lane writes its loss marker flag in the cycle it leaves the idle state,
-  before any state reads it, so its reset value is never observed.
+  before any state reads it, so its reset value is never observed. The proof
+  finished within a minute once; two later runs on a heavily loaded machine
+  did not finish within the 30-minute limit, so the target can fail there.
 
 The proofs of ``make mutants-equiv`` are SymbiYosys miters (``abc pdr``), not
 runs of eqy or mcy. eqy matches the two designs' state and cuts its
