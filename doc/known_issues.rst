@@ -56,8 +56,9 @@ a gap in its bench that needs a new test.
 - ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
   The lane writes its loss marker flag in the cycle it leaves the idle state,
   before any state reads it, so its reset value is never observed. The proof
-  finished within a minute once; two later runs on a heavily loaded machine
-  did not finish within the 30-minute limit, so the target can fail there.
+  took under a minute on a quiet machine and 19 minutes on a heavily loaded
+  one, where two other runs hit the 30-minute limit, so the target can fail
+  on a loaded machine.
 
 The proofs of ``make mutants-equiv`` are SymbiYosys miters (``abc pdr``), not
 runs of eqy or mcy. eqy matches the two designs' state and cuts its
