@@ -17,12 +17,6 @@ These top-level tests of ``make test`` fail:
   correctly. Both builds.
 - ``test-top modes_alternate``: the same hang at the stream's second 8PSK
   normal rate-3/5 frame, which a short frame follows. Both builds.
-- ``test-top sat_overflow_loss``: with the core clock stopped while the
-  satellite port sends, the cells and the two frame starts lost past the
-  FIFO are not counted as OVERFLOW and spend no index; the first frame is
-  counted as EARLY_START at the next frame start. Stopping the core clock is
-  the only way the ports can fill the FIFO, and the specification does not
-  say whether the port must account for losses then.
 - ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
   3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
   deinterleaver, so the case stops after its third frame. The three frames
@@ -61,7 +55,19 @@ a gap in its bench that needs a new test.
   counter is zero at every frame's first cell either way.
 - ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
   The lane writes its loss marker flag in the cycle it leaves the idle state,
-  before any state reads it, so its reset value is never observed.
+  before any state reads it, so its reset value is never observed. The proof
+  took under a minute on a quiet machine and 19 minutes on a heavily loaded
+  one, where two other runs hit the 30-minute limit, so the target can fail
+  on a loaded machine.
+
+The proofs of ``make mutants-equiv`` are SymbiYosys miters (``abc pdr``), not
+runs of eqy or mcy. eqy matches the two designs' state and cuts its
+partitions there, which no reset-value mutant survives, and with the lane
+wrapped in a common reset and every state left unmatched it splits the
+observed outputs into over 160 single-bit partitions that did not finish in
+8 minutes. Counted as waivers rather than proofs, M07, M19 and M30 are three
+equivalent mutants, one more than the two waivers allowed; each one's mutated
+line is redundant logic, and none is removed to make its row disappear.
 - ``mutant M21``: equivalent, not proved yet. The syndrome skip flag is read
   only while the syndrome stage holds a frame, and accepting a frame writes
   it, so its reset value never reaches an output.
@@ -130,7 +136,11 @@ Missed targets
   the ideal-clock figure by 62 ps on the column-row stall into the input
   stage's next-beat state (``make synth-bitdi``). Seven units missed the
   ideal-clock figure of their netlist when they were last synthesized
-  (``make synth-<unit>``). No layout has been run.
+  (``make synth-<unit>``). No layout has been run. The cell input, demapper
+  and register units meet the estimate (14, 28 and 5 ps to spare) and miss
+  the ideal-clock figure by 138, 247 and 175 ps, on the memory lane's read
+  credit check, the demapper's weight product and the statistics increment
+  (``make synth-cellin``, ``make synth-demap``, ``make synth-regs``).
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
