@@ -11,11 +11,12 @@ Failing tests
 
 Two top-level tests of ``make test`` fail:
 
-- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
-  (two parity columns, Q = 72) that another memory frame follows closely
-  never leaves the pool, and no later frame comes out; alone it decodes
-  correctly. Both builds.
-- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
+- ``test-top modes_s2_tiles``: a frame of one of the two largest parity-tile
+  shapes, QPSK normal rate 1/4 (sequential, Q = 135) or 8PSK normal rate 3/5
+  (two parity columns, Q = 72) in DVB-S2 style, that another memory frame
+  follows closely never leaves the pool, and no later frame comes out. Each
+  decodes correctly alone. Both builds.
+- ``test-top modes_alternate``: the same hang at the stream's first 8PSK
   normal rate-3/5 frame, which a short frame follows. Both builds.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:

@@ -378,6 +378,27 @@
     tb_check_eq(64'(seen[15:0]), 64'(held), "stream 0 DESC_RD at its quota");
     u_axil.reg_check(stream_reg(0, SC_OUT_WR), 0);
 
+    // the held short frames fill one normal slot before they take another
+    begin
+      int unsigned per_slot[int unsigned];
+      int found;
+      int unsigned number = 0;
+      foreach (frames[n]) begin
+        if (frames[n].stream != 0 || number == held) continue;
+        number++;
+        find_subslot(n, found);
+        if (found >= 0) begin
+          if (!per_slot.exists(found / 4)) per_slot[found / 4] = 0;
+          per_slot[found / 4]++;
+        end
+      end
+      tb_check_eq(64'(per_slot.num()), 64'(quota), "normal slots holding stream 0's short frames");
+      foreach (per_slot[slot]) begin
+        tb_check(per_slot[slot] == 4 || per_slot[slot] == held % 4,
+                 $sformatf("normal slot %0d holds %0d short frames", slot, per_slot[slot]));
+      end
+    end
+
     // a ring of 16 records lets the stalled stream go on
     u_axil.reg_write(stream_reg(0, SC_OUT_SIZE), 16);
     out_size[0] = 16;
