@@ -50,8 +50,8 @@ covering test marked *planned* does not exist yet and is listed in
      - Writes to an active bank, a bank with frames in flight, or a descriptor
        inside such a bank's range are refused with SLVERR and counted.
        In-flight counts are readable.
-     - ``test-top regs_refuse``, ``refuse_inflight`` and ``modes_alternate``
-       (fails, see :doc:`known_issues`)
+     - ``test-top regs_refuse``, ``refuse_inflight``, ``modes_alternate_t2``
+       and ``modes_alternate`` (fails, see :doc:`known_issues`)
    * - R-04
      - Strict global output order and a flush that waits made the engine hang:
        one full output ring blocks every stream, the pool fills and flush

@@ -753,6 +753,7 @@
       "modes_s2_tiles": test_modes_case("s2_tiles");
       "modes_subslots": test_modes_subslots();
       "modes_alternate": test_modes_case("top_modes_alternate");
+      "modes_alternate_t2": test_modes_case("top_modes_alternate_t2");
       "modes_budget": test_modes_budget();
       "modes_llr_edges": test_modes_case("top_modes_llr");
       "modes_bch_edges": test_modes_case("top_modes_bch");

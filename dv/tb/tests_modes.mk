@@ -5,6 +5,7 @@ TOP_TESTS += \
 	modes_s2_tiles \
 	modes_subslots \
 	modes_alternate \
+	modes_alternate_t2 \
 	modes_budget \
 	modes_llr_edges \
 	modes_bch_edges \
