@@ -1,4 +1,5 @@
 common/mgz_pkg.sv
+common/mgz_ram_pkg.sv
 bch/mgz_bch_gf_pkg.sv
 cellin/mgz_cellin_pkg.sv
 regs/mgz_regs_pkg.sv
@@ -34,6 +35,8 @@ common/mgz_sync.sv
 demap/mgz_demap.sv
 ldpc/mgz_ldpc.sv
 ldpc/mgz_ldpc_cnu.sv
+ldpc/mgz_ldpc_commit.sv
+ldpc/mgz_ldpc_min_gen.sv
 ldpc/mgz_ldpc_rotate.sv
 out/mgz_out.sv
 out/mgz_out_pack.sv
@@ -48,4 +51,6 @@ regs/mgz_regs_mem.sv
 regs/mgz_regs_stream.sv
 seq/mgz_seq.sv
 seq/mgz_seq_fetch.sv
+seq/mgz_seq_hazard.sv
+seq/mgz_seq_report.sv
 mgz_top.sv

@@ -32,6 +32,11 @@ Every case in that folder is generated. The ones written with the model are:
 | `table_error` | stream 0 (memory), 16APSK short 1/2 and 8PSK normal 1/2 in DVB-S2 style, which the bit deinterleaver does not serve, then one 8PSK short 3/5 frame | ERROR TABLE, ERROR TABLE, converges |
 
 The `top_*` cases were added for the top-level testbench in the same format.
+Among them, `top_periph_*` serve the pause, flush, bypass, readback, statistics
+and error tests (`top_periph_flush` has one frame that runs to its cap of 40
+and `top_periph_stats` two that stop at their cap of 30 with a BCH failure),
+and `top_random_<seed>_<build>` hold 50 frames each drawn by `random_frames`
+over every stream of the small (2) or large (8) build.
 `summary.txt` of each generated folder gives the model's iterations, stop
 reason, BCH result and error code of every frame, then the totals (see
 below).
@@ -93,6 +98,7 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
 | `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented) and `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
+| `random_frames` | optional: `count` frames appended to `frames`, each with a stream drawn from `streams` and a mode (`code`, `tables`, `modcod`, `esn0_db`) drawn from `modes`, with up to `esn0_spread_db` added to its Es/N0, from its own `seed` (module `randomcase`) |
 
 ## Assumed starting state
 
