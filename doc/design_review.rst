@@ -51,8 +51,8 @@ covering test marked *planned* does not exist yet and is listed in
      - Writes to an active bank, a bank with frames in flight, or a descriptor
        inside such a bank's range are refused with SLVERR and counted.
        In-flight counts are readable.
-     - ``test-top regs_refuse``, ``refuse_inflight``, ``modes_alternate_t2``
-       and ``modes_alternate`` (fails, see :doc:`known_issues`)
+     - ``test-top regs_refuse``, ``refuse_inflight``, ``modes_alternate`` and
+       ``modes_alternate_t2``
    * - R-04
      - Strict global output order and a flush that waits made the engine hang:
        one full output ring blocks every stream, the pool fills and flush
@@ -89,7 +89,7 @@ covering test marked *planned* does not exist yet and is listed in
      - Groups are stored in natural lane order; a parity tile is Q groups by
        24 lanes, sized from QPSK 1/4 and 8PSK 3/5 normal.
      - ``test-inpath`` full-rate runs with parity reordering and
-       ``test-top modes_s2_tiles`` (fails, see :doc:`known_issues`),
+       ``test-top modes_s2_tiles``,
        ``test-top input_rate`` (8PSK 3/5 normal among its frames)
    * - R-08
      - In-order issue stalled every circulant behind a conflicting one.

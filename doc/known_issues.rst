@@ -11,13 +11,6 @@ Failing tests
 
 These top-level tests of ``make test`` fail:
 
-- ``test-top modes_s2_tiles``: a frame of one of the two largest parity-tile
-  shapes, QPSK normal rate 1/4 (sequential, Q = 135) or 8PSK normal rate 3/5
-  (two parity columns, Q = 72) in DVB-S2 style, that another memory frame
-  follows closely never leaves the pool, and no later frame comes out. Each
-  decodes correctly alone. Both builds.
-- ``test-top modes_alternate``: the same hang at the stream's first 8PSK
-  normal rate-3/5 frame, which a short frame follows. Both builds.
 - ``test-top sat_overflow_loss``: with the core clock stopped while the
   satellite port sends, the cells and the two frame starts lost past the
   FIFO are not counted as OVERFLOW and spend no index; the first frame is
