@@ -11,12 +11,6 @@ Failing tests
 
 These top-level tests of ``make test`` fail:
 
-- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
-  (two parity columns, Q = 72) that another memory frame follows closely
-  never leaves the pool, and no later frame comes out; alone it decodes
-  correctly. Both builds.
-- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
-  normal rate-3/5 frame, which a short frame follows. Both builds.
 - ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
   3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
   deinterleaver, so the case stops after its third frame. The three frames
