@@ -12,11 +12,12 @@ Failing tests
 One top-level test of ``make test`` fails:
 
 - ``test-top sat_overflow_loss``: with the core clock stopped while the
-  satellite port sends, the cells and the two frame starts lost past the
-  FIFO are not counted as OVERFLOW and spend no index; the first frame is
-  counted as EARLY_START at the next frame start. Stopping the core clock is
-  the only way the ports can fill the FIFO, and the specification does not
-  say whether the port must account for losses then.
+  satellite port sends, the cells and the two frame starts lost in the clock
+  crossing are not counted as OVERFLOW and spend no index, and the first
+  frame is counted as EARLY_START at the next frame start. Stopping the core
+  clock is the only way the ports can fill the FIFO. The cell input's fix,
+  which records such losses on the port side, passes this test in both
+  builds and is not merged yet.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:
 

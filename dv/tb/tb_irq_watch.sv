@@ -10,9 +10,8 @@ module tb_irq_watch #(
 
   int unsigned stream_rises[STREAMS];
   int unsigned error_rises = 0;
-  // time of the latest rising edge of each interrupt
+  // time of the latest rising edge of each stream interrupt
   time stream_rise_time[STREAMS];
-  time error_rise_time = 0;
   int unsigned unknown_samples = 0;
   logic [STREAMS-1:0] stream_prev = '0;
   logic error_prev = 1'b0;
@@ -40,10 +39,7 @@ module tb_irq_watch #(
           stream_rise_time[s] = $time;
         end
       end
-      if (irq_error === 1'b1 && error_prev !== 1'b1) begin
-        error_rises++;
-        error_rise_time = $time;
-      end
+      if (irq_error === 1'b1 && error_prev !== 1'b1) error_rises++;
     end
     stream_prev <= irq_stream;
     error_prev <= irq_error;

@@ -13,6 +13,8 @@
   int unsigned normal_groups_read[$] = '{0, 1, 2, 89, 90, 135, 177, 178, 179};
   bit check_ok;
   bit periph_offering;
+  llr_queue_t readback_llrs[4];
+  hard_queue_t readback_hard[4];
 
   function automatic logic [31:0] expected_word(int unsigned stream, int unsigned index,
                                                 int unsigned word);
@@ -35,6 +37,12 @@
       end
       picked.push_back(frame);
     end
+  endtask
+
+  task automatic read_reg(input logic [31:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    u_axil.reg_read(addr, data, resp);
+    if (resp !== RESP_OKAY) tb_error($sformatf("read 0x%05h: response %0d", addr, resp));
   endtask
 
   task automatic set_stream_ctrl(input int unsigned stream, input logic [31:0] value);
@@ -75,11 +83,10 @@
   task automatic report_stream(input int unsigned stream);
     logic [31:0] value[6];
     logic [31:0] drops[DROP_CAUSES];
-    logic [1:0] resp;
     int unsigned offsets[6] = '{SC_FRAMES_IN, SC_FRAMES_OUT, SC_NEXT_INDEX, SC_STATUS, SC_OUT_WR,
                                 SC_DESC_RD};
-    foreach (offsets[n]) u_axil.reg_read(stream_reg(stream, offsets[n]), value[n], resp);
-    foreach (drops[c]) u_axil.reg_read(stream_reg(stream, SC_DROPS + 4 * c), drops[c], resp);
+    foreach (offsets[n]) read_reg(stream_reg(stream, offsets[n]), value[n]);
+    foreach (drops[c]) read_reg(stream_reg(stream, SC_DROPS + 4 * c), drops[c]);
     tb_info($sformatf("stream %0d: FRAMES_IN %0d FRAMES_OUT %0d NEXT_INDEX %0d STATUS %0h OUT_WR %0d DESC_RD %0d drops %p",
                       stream, value[0], value[1], value[2], value[3], value[4], value[5], drops));
   endtask
@@ -104,7 +111,6 @@
     int memory[$];
     int sat[$];
     logic [31:0] data;
-    logic [1:0] resp;
     int unsigned admitted;
     int unsigned records_before;
     int unsigned drops[DROP_CAUSES];
@@ -123,7 +129,7 @@
     end
     u_axil.reg_poll(stream_reg(0, SC_FRAMES_IN), 1, '1, 4000, ok);
     set_stream_ctrl(0, SCTRL_ENABLE | SCTRL_PAUSE);
-    u_axil.reg_read(stream_reg(0, SC_FRAMES_IN), data, resp);
+    read_reg(stream_reg(0, SC_FRAMES_IN), data);
     admitted = 32'(data);
     tb_info($sformatf("stream 0 paused after %0d admitted frames", admitted));
     tb_check(admitted >= 1 && admitted <= 3, $sformatf("%0d frames admitted", admitted));
@@ -200,7 +206,7 @@
     u_axil.reg_check(stream_reg(0, SC_FRAMES_OUT), records_seen[0]);
     u_axil.reg_check(stream_reg(0, SC_NEXT_INDEX), 7, 32'hFFFF);
     u_axil.reg_check(stream_reg(0, SC_DESC_RD), desc_wr[0], 32'hFFFF);
-    tb_check_eq(64'(records_seen[0] - records_before + u_score.optional_skipped[0]), 4,
+    tb_check_eq(64'(records_seen[0]) - 64'(records_before) + 64'(u_score.optional_skipped[0]), 4,
                 "records and discarded frames after the flush");
     repeat (5000) @(posedge clk);
     u_axil.reg_check(stream_reg(0, SC_FRAMES_IN), 7);
@@ -285,20 +291,23 @@
     if (!ok) tb_error($sformatf("llr_%0d.txt holds %0d values", frame, llrs.size()));
   endtask
 
-  function automatic logic [31:0] llr_word(ref llr_queue_t llrs, input int unsigned group,
-                                          input int unsigned word);
+  // expected pool words of held frame n, from the model's files
+  function automatic logic [31:0] llr_word(int unsigned held, int unsigned group,
+                                          int unsigned word);
     logic [31:0] value = '0;
-    for (int unsigned n = 0; n < 5; n++) value[6*n+:6] = llrs[GROUP_LANES*group+5*word+n][5:0];
+    for (int unsigned n = 0; n < 5; n++) begin
+      value[6*n+:6] = readback_llrs[held][GROUP_LANES*group+5*word+n][5:0];
+    end
     return value;
   endfunction
 
-  function automatic logic [31:0] hard_word(ref hard_queue_t hard, input int unsigned group,
-                                           input int unsigned word);
+  function automatic logic [31:0] hard_word(int unsigned held, int unsigned group,
+                                           int unsigned word);
     logic [31:0] value = '0;
     for (int unsigned n = 0; n < 32; n++) begin
       int unsigned lane = 32 * word + n;
       int unsigned bit_index = GROUP_LANES * group + lane;
-      if (lane < GROUP_LANES) value[n] = hard[bit_index/32][bit_index%32];
+      if (lane < GROUP_LANES) value[n] = readback_hard[held][bit_index/32][bit_index%32];
     end
     return value;
   endfunction
@@ -311,19 +320,18 @@
     if (resp !== RESP_OKAY) tb_error($sformatf("RB_DATA read response %0d", resp));
   endtask
 
-  task automatic check_pool_group(input int unsigned subslot, input int unsigned group,
-                                  ref llr_queue_t llrs, ref hard_queue_t hard,
-                                  input string what);
+  task automatic check_pool_group(input int unsigned subslot, input int unsigned held,
+                                  input int unsigned group);
     logic [31:0] data;
     for (int unsigned w = 0; w < RB_LLR_WORDS; w++) begin
       read_pool(subslot, group, w, 1'b0, data);
-      tb_check_eq(64'(data), 64'(llr_word(llrs, group, w)),
-                  $sformatf("%s subslot %0d group %0d LLR word %0d", what, subslot, group, w));
+      tb_check_eq(64'(data), 64'(llr_word(held, group, w)),
+                  $sformatf("frame %0d subslot %0d group %0d LLR word %0d", held, subslot, group, w));
     end
     for (int unsigned w = 0; w < RB_HD_WORDS; w++) begin
       read_pool(subslot, group, w, 1'b1, data);
-      tb_check_eq(64'(data), 64'(hard_word(hard, group, w)),
-                  $sformatf("%s subslot %0d group %0d hard word %0d", what, subslot, group, w));
+      tb_check_eq(64'(data), 64'(hard_word(held, group, w)),
+                  $sformatf("frame %0d subslot %0d group %0d hard word %0d", held, subslot, group, w));
     end
   endtask
 
@@ -332,8 +340,6 @@
   task automatic test_readback();
     bit ok;
     int held[$];
-    llr_queue_t llrs[4];
-    hard_queue_t hard[4];
     int found[4];
     logic [31:0] data;
     logic [31:0] probe[4][2];
@@ -346,13 +352,13 @@
         tb_error("case top_periph_pool needs three frames on stream 0 and one on stream 1");
         return;
       end
-      read_llr_file(held[n], llrs[n], ok);
+      read_llr_file(held[n], readback_llrs[n], ok);
       if (!ok) return;
-      u_score.read_words($sformatf("%s/hard_%0d.txt", case_dir, held[n]), hard[n], ok);
+      u_score.read_words($sformatf("%s/hard_%0d.txt", case_dir, held[n]), readback_hard[n], ok);
       if (!ok) return;
       found[n] = -1;
-      probe[n][0] = llr_word(llrs[n], 0, 0);
-      probe[n][1] = llr_word(llrs[n], 1, 3);
+      probe[n][0] = llr_word(n, 0, 0);
+      probe[n][1] = llr_word(n, 1, 3);
       u_score.expect_record(frames[held[n]].stream, frames[held[n]].index);
     end
     for (int unsigned n = 0; n < 3; n++) begin
@@ -404,18 +410,18 @@
 
     // every group of the first short frame, a spread of the others
     for (int unsigned g = 0; g < SHORT_GROUPS; g++) begin
-      check_pool_group(found[0], g, llrs[0], hard[0], "short frame 0");
+      check_pool_group(found[0], 0, g);
     end
     for (int unsigned n = 1; n < 4; n += 2) begin
       for (int unsigned g = 0; g < SHORT_GROUPS; g += 11) begin
-        check_pool_group(found[n], g, llrs[n], hard[n], $sformatf("short frame %0d", n));
+        check_pool_group(found[n], n, g);
       end
-      check_pool_group(found[n], SHORT_GROUPS - 1, llrs[n], hard[n], $sformatf("short frame %0d", n));
+      check_pool_group(found[n], n, SHORT_GROUPS - 1);
     end
-    groups = llrs[2].size() / GROUP_LANES;
+    groups = readback_llrs[2].size() / GROUP_LANES;
     tb_check_eq(64'(groups), 64'(NORMAL_GROUPS), "groups of the normal frame");
     foreach (normal_groups_read[k]) begin
-      check_pool_group(found[2], normal_groups_read[k], llrs[2], hard[2], "normal frame");
+      check_pool_group(found[2], 2, normal_groups_read[k]);
     end
 
     // outside the frame and the pool
@@ -510,7 +516,7 @@
     tb_info($sformatf("PENDING rose %0d cycles after the last write response", delay));
     // the completion follows the last write response by a few cycles, so
     // the rise is judged against that response with a margin above it
-    tb_check(delay >= TIMEOUT + 1 && delay <= TIMEOUT + 2 + 4,
+    tb_check(delay >= 64'(TIMEOUT) + 1 && delay <= 64'(TIMEOUT) + 2 + 4,
              $sformatf("PENDING rose %0d cycles after the completion, timeout %0d", delay, TIMEOUT));
     u_axil.reg_check(stream_reg(1, SC_IRQ_STATUS), 1);
     u_axil.reg_write(stream_reg(1, SC_IRQ_STATUS), 1);
@@ -603,7 +609,6 @@
     int unsigned drops[DROP_CAUSES];
     int unsigned unmapped = 127;
     logic [31:0] frames_in;
-    logic [1:0] resp;
     start_case("top_periph_stats", 8, ok);
     if (!ok) return;
     pick_frames(0, 7, memory, ok);
@@ -677,7 +682,8 @@
     u_axil.reg_check(stream_reg(0, SC_FRAMES_IN), memory.size());
     // a frame dropped in assembly was admitted first, and whether FRAMES_IN
     // counts it is left open, so both readings are taken
-    u_axil.reg_read(stream_reg(1, SC_FRAMES_IN), frames_in, resp);
+    read_reg(stream_reg(1, SC_FRAMES_IN), frames_in);
+    tb_info($sformatf("stream 1 FRAMES_IN %0d with %0d records", frames_in, sat_indices.size()));
     tb_check(32'(frames_in) >= sat_indices.size() && 32'(frames_in) <= sat_indices.size() + 2,
              $sformatf("stream 1 FRAMES_IN %0d", frames_in));
     u_axil.reg_check(stream_reg(1, SC_NEXT_INDEX), frames[sat[12]].index + 1, 32'hFFFF);
@@ -724,7 +730,6 @@
     int sat[$];
     logic [AXI_ADDR_W-1:0] entry;
     logic [31:0] active;
-    logic [1:0] resp;
     logic [31:0] index_before[2];
     int unsigned rises_before;
     start_case("top_periph_errors", 8, ok);
@@ -797,7 +802,7 @@
     post_sat_frame(sat[2], 0, 0, ok);
     collect_or_report(FRAME_CYCLES, ok);
     if (!ok) return;
-    for (int unsigned s = 0; s < 2; s++) u_axil.reg_read(stream_reg(s, SC_NEXT_INDEX), index_before[s], resp);
+    for (int unsigned s = 0; s < 2; s++) read_reg(stream_reg(s, SC_NEXT_INDEX), index_before[s]);
     u_sat.push_cell(32'h0001_0001, 11'(frames[sat[2]].modcod << 1) | 11'(1 << 8), 20);
     wait_sat_sent(1000, ok);
     check_error_cause(ERRB_SAT_PROTOCOL, "a cell without frame start");
@@ -813,7 +818,7 @@
     u_axil.reg_check(stream_reg(1, SC_DROPS + 4 * DROP_UNMAPPED), 1);
 
     // refused write: the header of an active bank
-    u_axil.reg_read(REG_CODE_ACTIVE, active, resp);
+    read_reg(REG_CODE_ACTIVE, active);
     u_axil.reg_write(header_reg(frames[memory[1]].code_slot, 32'(active[frames[memory[1]].code_slot]), 0),
                      32'h0, RESP_SLVERR);
     check_error_cause(ERRB_REFUSED_WRITE, "a refused write");
@@ -840,7 +845,6 @@
     string case_name = $sformatf("top_random_%s_%s", name, STREAMS == 8 ? "large" : "small");
     int unsigned sat_frames[STREAMS];
     logic [31:0] data;
-    logic [1:0] resp;
     start_case(case_name, 8, ok);
     if (!ok) return;
     u_mem.set_random(60, 1, 80, 1'b1);
@@ -877,9 +881,9 @@
       int unsigned lost;
       if (frames_of(s) == 0) continue;
       lost = u_score.optional_skipped[s];
-      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), data, resp);
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), data);
       lost -= 32'(data) < lost ? 32'(data) : lost;
-      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), data, resp);
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), data);
       lost -= 32'(data) < lost ? 32'(data) : lost;
       tb_check_eq(64'(lost), 0, $sformatf("stream %0d satellite frames missing without a drop count", s));
       if (u_score.optional_skipped[s] != 0) begin
