@@ -680,12 +680,9 @@
     check_record_totals(0, memory_indices);
     check_record_totals(1, sat_indices);
     u_axil.reg_check(stream_reg(0, SC_FRAMES_IN), memory.size());
-    // a frame dropped in assembly was admitted first, and whether FRAMES_IN
-    // counts it is left open, so both readings are taken
+    // the early-start and gap frames were admitted before they were dropped
     read_reg(stream_reg(1, SC_FRAMES_IN), frames_in);
-    tb_info($sformatf("stream 1 FRAMES_IN %0d with %0d records", frames_in, sat_indices.size()));
-    tb_check(32'(frames_in) >= sat_indices.size() && 32'(frames_in) <= sat_indices.size() + 2,
-             $sformatf("stream 1 FRAMES_IN %0d", frames_in));
+    tb_check_eq(64'(frames_in), 64'(sat_indices.size() + 2), "stream 1 FRAMES_IN");
     u_axil.reg_check(stream_reg(1, SC_NEXT_INDEX), frames[sat[12]].index + 1, 32'hFFFF);
     foreach (drops[c]) drops[c] = 0;
     check_drops(0, drops);
