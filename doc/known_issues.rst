@@ -9,8 +9,14 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-One top-level test of ``make test`` fails:
+These top-level tests of ``make test`` fail:
 
+- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
+  (two parity columns, Q = 72) that another memory frame follows closely
+  never leaves the pool, and no later frame comes out; alone it decodes
+  correctly. Both builds.
+- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
+  normal rate-3/5 frame, which a short frame follows. Both builds.
 - ``test-top sat_overflow_loss``: with the core clock stopped while the
   satellite port sends, the cells and the two frame starts lost in the clock
   crossing are not counted as OVERFLOW and spend no index, and the first
@@ -18,6 +24,19 @@ One top-level test of ``make test`` fails:
   clock is the only way the ports can fill the FIFO. The cell input's fix,
   which records such losses on the port side, passes this test in both
   builds and is not merged yet.
+- ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
+  3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
+  deinterleaver, so the case stops after its third frame. The memory lane
+  also leaves 77 cycles between back-to-back frames, 12 of them idle, where
+  the specification allows only the 65 header and table words. The three
+  frames that reached the demapper were taken without a stall.
+- ``test-top input_rate``: with both lanes at once the demapper takes every
+  cell without a stall, but in the large build the bit deinterleaver refuses
+  satellite-lane LLR beats for 1 or 2 cycles inside four of the nine
+  satellite frames (8PSK 3/5 and 16APSK 3/4 in DVB-S2 style, 16-QAM and
+  64-QAM), which the demapper's queue absorbs, and the memory lane leaves 2
+  to 12 idle cycles between back-to-back frames besides the 65 header and
+  table words.
 
 Two reach checks of ``make formal``, which is not part of CI, fail:
 
@@ -32,24 +51,25 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). One is equivalent and
-waived; each other one is a gap in its bench that needs a new test.
+by the bench named in their row (``make mutants``). Three are proved
+equivalent to the design, one is waived as equivalent, and each other one is
+a gap in its bench that needs a new test.
 
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
-- ``mutant M02``: the stream-field check ``>= STREAMS`` becomes ``> STREAMS``,
-  which differs only in the small build, and the cell input bench runs the
-  large build alone.
-- ``mutant M07``: the cell-gap counter is no longer cleared between frames;
-  no test has two gaps in consecutive frames that add up past the timeout.
-- ``mutant M19``: the reset value of the satellite lane's loss marker is
-  inverted, and no test sees a difference after a reset.
-- ``mutant M12``: the BCH read-port arbiter stops alternating; the bench
-  checks results, not the order of the two readers' turns.
-- ``mutant M21``: the reset value of the BCH syndrome skip flag is inverted,
-  and no test sees a difference after a reset.
-- ``mutant M26``: the reset value of the Chien search's fail flag is
-  inverted, and no test sees a difference after a reset.
+- ``mutant M07``: equivalent, proved unbounded by ``make mutants-equiv``.
+  The gap counter is also cleared whenever a cell waits at the FIFO head, and
+  a frame enters assembly only with its frame-start cell at the head, so the
+  counter is zero at every frame's first cell either way.
+- ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
+  The lane writes its loss marker flag in the cycle it leaves the idle state,
+  before any state reads it, so its reset value is never observed.
+- ``mutant M21``: equivalent, not proved yet. The syndrome skip flag is read
+  only while the syndrome stage holds a frame, and accepting a frame writes
+  it, so its reset value never reaches an output.
+- ``mutant M26``: equivalent, not proved yet. The search's fail flag is read
+  only with its done pulse, and the cycle that raises done also writes the
+  flag, so its reset value never reaches an output.
 - ``mutant M15``: the column-row setup-busy term becomes an and; the bench
   never has a cell arrive during the column setup.
 - ``mutant M17``: the reset value of the decoder's convergence accumulator is
@@ -62,11 +82,6 @@ Weaknesses found by probes
 
 These do not fail a test today.
 
-- The pool and output bench fails in the project's simulator when the pool
-  starts from a random state (first-touch reads return other LLRs), while it
-  passes from Verilator's random start state and from the simulator's own.
-  The cause is not found; ``sim-poolout`` therefore starts from the
-  simulator's own state.
 - At a frame start the decoder's issue window holds only the descriptors
   fetched so far, because the fetch runs at the issue rate, so a hazard on
   the oldest entry in the first iteration can cost a cycle that a full window
@@ -86,12 +101,10 @@ These do not fail a test today.
   is read, its column-row slot-full stall and the four-cycle hold of a lane's
   next header are never triggered by its bench. A column-row column whose two
   run ends fall in consecutive rows may stall the input for a cycle.
-- The BCH decoder's check of a Berlekamp-Massey length above ``t`` cannot be
-  told apart by a test, because such frames also fail the root count, and a
-  locator whose degree is below its length cannot come from a received word.
-- A second satellite frame start lost while the cell FIFO is still full,
-  before the first loss marker fits, is not counted.
-- The cell input bench simulates the large build's parameters only.
+- At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
+  told apart from a failed root count, so the length check is tested on the
+  Berlekamp-Massey stage alone, with syndrome sets drawn directly
+  (``tb_bch_bm`` in ``make test-bch``).
 
 Missed targets
 --------------
@@ -106,10 +119,12 @@ Missed targets
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
   and seven units miss on the ideal-clock figure of their netlist
   (``make synth-<unit>``). No layout has been run.
-- Throughput: the 92% issue share and the 8% hazard share are measured on
-  the decoder alone with an ideal pool (``make test-decoder-issue``,
-  ``make test-decoder-hazard``), not yet at the top level with 40 frames of
-  the ``top_throughput`` case.
+- Input rate: back-to-back memory frames reach the demapper without an idle
+  cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
+  header and 64 table words still travel in the cell stream, so 65 cycles
+  between frames carry no cell (1.2% of a normal 4096-QAM frame, 4.6% of a
+  short one). Sending them on a side port into a second table register set
+  needs the bit deinterleaver to hold a second set too.
 - Accuracy: the 0.3 dB bound is measured on the reference model
   (``make accuracy``), which the decoder matches bit for bit on every tested
   frame, and not on RTL simulations of 500 frames a point.
@@ -121,12 +136,6 @@ Features not built yet
   ``make coverage`` does not exist yet;
   ``make pnr``, the equivalence check of routed netlists and the gate-level
   test have not been run.
-- The galois parity check of converged frames runs on the model's frames and
-  in the decoder bench, not on the records that the top-level testbench dumps,
-  which carry only the corrected data bits.
-- The memory lane admits the next frame only when its cell reader is idle,
-  which leaves about 72 cycles between memory frames for the header and
-  table words.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its parity tiles, accumulators and boundary
@@ -135,10 +144,5 @@ Features not built yet
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and
   that such a read returns the old word.
-- The top-level throughput test (``top_throughput``, 40 decoder-bound frames
-  on eight streams) exists as a model case but has no testbench run yet.
 - Covering tests of the design review still planned: a formal proof of no
-  read with a write in flight across a frame switch (R-01), a shadow-bank
-  rewrite during a stream that alternates codes (R-03), more (code,
-  modulation) pairs than code slots (R-05), and the ``s2_tiles`` and
-  ``top_throughput`` cases at the top level (R-07, R-09).
+  read with a write in flight across a frame switch (R-01).

@@ -1,11 +1,16 @@
 DECODER_DIR := dv/unit/decoder
 DECODER_OUT := $(BUILD)/decoder
 DECODER_RTL := rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/seq/mgz_seq_fetch.sv \
+  rtl/seq/mgz_seq_hazard.sv \
+  rtl/seq/mgz_seq_report.sv \
   rtl/seq/mgz_seq.sv \
   rtl/ldpc/mgz_ldpc_rotate.sv \
   rtl/ldpc/mgz_ldpc_cnu.sv \
+  rtl/ldpc/mgz_ldpc_min_gen.sv \
+  rtl/ldpc/mgz_ldpc_commit.sv \
   rtl/ldpc/mgz_ldpc.sv
 DECODER_CHK := rtl/seq/mgz_seq_chk.sv \
   rtl/ldpc/mgz_ldpc_chk.sv
@@ -13,8 +18,9 @@ DECODER_SRC := $(DECODER_RTL) $(DECODER_CHK) $(DECODER_DIR)/tb_decoder.sv
 DECODER_GEN := $(DECODER_DIR)/gen_vectors.py $(DECODER_DIR)/ref_decoder.py \
   $(wildcard dv/model/mgzmodel/*.py)
 DECODER_SEED ?= 1
+DECODER_JOBS ?= 2
 DECODER_VLT := verilator --binary --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -j $$(nproc) --top-module tb_decoder
+  -Wno-fatal -j $(DECODER_JOBS) --top-module tb_decoder
 
 # throughput runs: every frame back to back, no mid-run reset, and the
 # requirement's limits on the hazard share (at most) and issue share (at least)
@@ -36,14 +42,14 @@ $(DECODER_OUT)/issue/count.txt: $(DECODER_GEN)
 	python3 $(DECODER_DIR)/gen_vectors.py --set issue $(DECODER_OUT)/issue
 
 $(DECODER_OUT)/large/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
+	$(DECODER_VLT) $(COV_VFLAGS) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
 
 $(DECODER_OUT)/small/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
+	$(DECODER_VLT) $(COV_VFLAGS) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
 
 # $(1) build, $(2) vector set, $(3) log name, $(4) extra options
 define decoder_exec
-	$(DECODER_OUT)/$(1)/Vtb_decoder +verilator+rand+reset+2 +verilator+seed+$(DECODER_SEED) \
+	$(DECODER_OUT)/$(1)/Vtb_decoder +verilator+rand+reset+2 $(COV_RUN) +verilator+seed+$(DECODER_SEED) \
 	  +seed=$(DECODER_SEED) +vectors=$(DECODER_OUT)/$(2) $(4) >$(DECODER_OUT)/$(3).log 2>&1; \
 	  echo "run $(3) exit $$?" >>$(DECODER_OUT)/$(3).log
 
