@@ -17,13 +17,6 @@ These top-level tests of ``make test`` fail:
   correctly. Both builds.
 - ``test-top modes_alternate``: the same hang at the stream's second 8PSK
   normal rate-3/5 frame, which a short frame follows. Both builds.
-- ``test-top sat_overflow_loss``: with the core clock stopped while the
-  satellite port sends, the cells and the two frame starts lost in the clock
-  crossing are not counted as OVERFLOW and spend no index, and the first
-  frame is counted as EARLY_START at the next frame start. Stopping the core
-  clock is the only way the ports can fill the FIFO. The cell input's fix,
-  which records such losses on the port side, passes this test in both
-  builds and is not merged yet.
 - ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
   3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
   deinterleaver, so the case stops after its third frame. The memory lane
