@@ -98,6 +98,17 @@ These do not fail a test today.
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
   (``tb_bch_bm`` in ``make test-bch``).
+- The satellite FIFO can be filled from the ports only by stopping the core
+  clock, so ``sat_overflow_loss`` is the only top-level test of OVERFLOW and
+  runs outside the stated clock rates.
+- Whether NONCONVERGED counts bypass frames and frames with an error code
+  (both report STOP 3) is not stated, so no test checks it for them.
+- The random mixes never filled the pool, so no satellite frame was dropped
+  there and their check that each missing frame is counted was not reached.
+- Interrupt coalescing with COUNT 0 (which acts as 1) has no top-level test,
+  and the coalescing timeout is judged against the record's last write
+  response with a margin of four cycles, because the completion itself is
+  not seen at the ports.
 
 Missed targets
 --------------
