@@ -105,10 +105,9 @@ These do not fail a test today.
   (both report STOP 3) is not stated, so no test checks it for them.
 - The random mixes never filled the pool, so no satellite frame was dropped
   there and their check that each missing frame is counted was not reached.
-- Interrupt coalescing with COUNT 0 (which acts as 1) has no top-level test,
-  and the coalescing timeout is judged against the record's last write
-  response with a margin of four cycles, because the completion itself is
-  not seen at the ports.
+- The coalescing timeout is judged against the record's last write response
+  with a margin of four cycles, because the completion itself is not seen at
+  the ports.
 
 Missed targets
 --------------

@@ -238,6 +238,8 @@
     if (!ok) return;
     set_stream_ctrl(0, SCTRL_ENABLE | SCTRL_BYPASS);
     set_stream_ctrl(1, SCTRL_ENABLE | SCTRL_SATELLITE | SCTRL_BYPASS);
+    // COUNT 0 acts as 1 on the satellite stream
+    u_axil.reg_write(stream_reg(1, SC_IRQ_COAL), 32'h0);
     for (int unsigned n = 0; n < 2; n++) begin
       u_score.expect_record(0, frames[memory[n]].index);
       post_memory_frame(memory[n], ok);
@@ -249,6 +251,9 @@
     if (!ok) return;
     wait_stream_idle(0, 400, ok);
     wait_stream_idle(1, 400, ok);
+    u_axil.reg_check(stream_reg(1, SC_IRQ_STATUS), 1);
+    tb_check_eq(64'(u_irq.stream_rises[1]), 1, "irq_stream[1] rises with COUNT 0");
+    u_axil.reg_write(stream_reg(1, SC_IRQ_STATUS), 1);
     u_axil.reg_check(stream_reg(0, SC_ITERATIONS), 0);
     u_axil.reg_check(stream_reg(1, SC_ITERATIONS), 0);
 
