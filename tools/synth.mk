@@ -22,7 +22,7 @@ SYNTH_SDC_top := syn/mgz_top.sdc
 synth_sdc = $(or $(SYNTH_SDC_$(1)),syn/mgz_unit.sdc)
 synth_top = $(if $(filter top,$(1)),mgz_top,mgz_$(1))
 
-.PHONY: synth synth-units synth-top $(addprefix synth-,$(SYNTH_UNITS)) synth-check-platform
+.PHONY: synth synth-units synth-top synth-top-small $(addprefix synth-,$(SYNTH_UNITS)) synth-check-platform
 
 synth-check-platform:
 	@test -f $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -44,6 +44,10 @@ $(addprefix synth-,$(SYNTH_UNITS) top): synth-%: synth-check-platform
 	  grep -E '^ERROR' $(SYNTH_DIR)/$*/synth.log | head -n 5; exit 1; \
 	fi; \
 	exit $$parsed
+
+# the whole small build, in build/synth/small/top/
+synth-top-small:
+	@$(MAKE) --no-print-directory SYNTH_LIST=rtl/mgz_small.f SYNTH_DIR=$(SYNTH_DIR)/small synth-top
 
 # every unit, then one table; a unit that fails is listed and fails the target
 synth-units:
