@@ -84,6 +84,7 @@ module mgz_out
   // ring state per stream
   logic [STREAMS-1:0][INDEX_W-1:0] issue_index_q;
   logic [STREAMS-1:0][INDEX_W-1:0] write_index_q;
+  logic [STREAMS-1:0][INDEX_W-1:0] issue_next;
   logic [STREAMS-1:0] ring_full;
   logic [STREAMS-1:0] eligible;
 
@@ -96,7 +97,8 @@ module mgz_out
   // record being written
   record_state_e record_state_q;
   mgz_done_t record_q;
-  logic [AXI_ADDR_W-1:0] record_addr_q;
+  logic [AXI_ADDR_W-1:0] record_base_q;
+  logic [INDEX_W-1:0] record_index_q;
   logic record_error;
   logic [PAYLOAD_W-1:0] record_payload_bits;
   logic [BEAT_COUNT_W-1:0] record_beats;
@@ -135,9 +137,9 @@ module mgz_out
   // streams with a frame and room in their ring
   always_comb begin
     for (int t = 0; t < STREAMS; t++) begin
+      issue_next[t] = ring_next(issue_index_q[t], regs_all_stream_cfg[t].out_ring_size);
       ring_full[t] = regs_all_stream_cfg[t].out_ring_size == '0 ||
-          ring_next(issue_index_q[t], regs_all_stream_cfg[t].out_ring_size) ==
-          regs_all_stream_cfg[t].out_rd_index;
+          issue_next[t] == regs_all_stream_cfg[t].out_rd_index;
       eligible[t] = pool_out_head_valid[t] && !ring_full[t];
     end
   end
@@ -171,17 +173,15 @@ module mgz_out
       issue_index_q <= '0;
     end else if (start_p0) begin
       last_stream_q <= pick_stream;
-      issue_index_q[pick_stream] <= ring_next(
-          issue_index_q[pick_stream], regs_all_stream_cfg[pick_stream].out_ring_size
-      );
+      issue_index_q[pick_stream] <= issue_next[pick_stream];
     end
   end
 
   always_ff @(posedge clk) begin
     if (start_p0) begin
       record_q <= pool_out_head;
-      record_addr_q <= regs_all_stream_cfg[pick_stream].out_ring_base +
-          (AXI_ADDR_W'(issue_index_q[pick_stream]) << RECORD_SHIFT);
+      record_base_q <= regs_all_stream_cfg[pick_stream].out_ring_base;
+      record_index_q <= issue_index_q[pick_stream];
     end
   end
 
@@ -279,8 +279,9 @@ module mgz_out
   end
 
   always_ff @(posedge clk) begin
+    // record address, added a cycle after the pick for timing
     if (load_p1) begin
-      aw_addr_q <= record_addr_q;
+      aw_addr_q <= record_base_q + (AXI_ADDR_W'(record_index_q) << RECORD_SHIFT);
     end else if (aw_fire) begin
       aw_addr_q <= aw_addr_q + AXI_ADDR_W'(BURST_BEATS * BEAT_BYTES);
     end
