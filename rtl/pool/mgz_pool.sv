@@ -150,6 +150,9 @@ module mgz_pool
   logic [QCOUNT_W-1:0] order_wait_q;
   logic [SUB_IDX_W-1:0] order_bch_entry;
   logic [SUB_IDX_W-1:0] order_head;
+  logic [SUB_IDX_W-1:0] order_head_q;
+  logic [QPTR_W-1:0] order_head_ptr;
+  logic order_push_p0;
   logic order_bch_step_p0;
   logic order_bch_skip_p0;
   logic order_pop_p0;
@@ -302,7 +305,8 @@ module mgz_pool
 
   // order queue: frames after the decode queue, BCH in order, then done
   assign order_bch_entry = order_q[order_bch_q];
-  assign order_head = order_q[order_rd_q];
+  assign order_head = order_head_q;
+  assign order_push_p0 = decode_to_seq_p0 || decode_skip_p0;
   assign order_bch_skip_p0 = order_wait_q != '0 && sub_state_q[order_bch_entry] == SUB_DECODED &&
       sub_skip_bch_q[order_bch_entry];
   assign pool_bch_valid = order_wait_q != '0 && sub_state_q[order_bch_entry] == SUB_DECODED &&
@@ -341,8 +345,22 @@ module mgz_pool
   end
 
   always_ff @(posedge clk) begin
-    if (decode_to_seq_p0 || decode_skip_p0) begin
+    if (order_push_p0) begin
       order_q[order_wr_q] <= decode_head;
+    end
+  end
+
+  // the head entry is kept in its own register, so that the done queues do
+  // not wait for a read of the order queue
+  assign order_head_ptr = order_pop_p0 ? qptr_next(order_rd_q) : order_rd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q <= '0;
+    end else if (order_push_p0 && order_wr_q == order_head_ptr) begin
+      order_head_q <= decode_head;
+    end else begin
+      order_head_q <= order_q[order_head_ptr];
     end
   end
 

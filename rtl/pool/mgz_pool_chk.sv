@@ -7,10 +7,16 @@ module mgz_pool_chk
     parameter int unsigned STREAMS = 8,
     parameter int unsigned SLOTS = 6,
     localparam int unsigned SUBSLOTS = 4 * SLOTS,
-    localparam int unsigned SUB_IDX_W = $clog2(SUBSLOTS)
+    localparam int unsigned SUB_IDX_W = $clog2(SUBSLOTS),
+    localparam int unsigned QPTR_W = $clog2(SUBSLOTS),
+    localparam int unsigned QCOUNT_W = $clog2(SUBSLOTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [SUBSLOTS-1:0][SUB_IDX_W-1:0] order_q,
+    input logic [QPTR_W-1:0] order_rd_q,
+    input logic [QCOUNT_W-1:0] order_count_q,
+    input logic [SUB_IDX_W-1:0] order_head_q,
     input mgz_stream_cfg_t [STREAMS-1:0] regs_all_stream_cfg,
     input logic cellin_pool_alloc_valid,
     input mgz_alloc_req_t cellin_pool_alloc_req,
@@ -343,6 +349,11 @@ module mgz_pool_chk
     pool_bch_valid && bch_pool_ready |-> bch_in_order);
   a_order_out :
   assert property (@(posedge clk) disable iff (!rst_n) out_pool_pop_valid |-> out_in_order);
+
+  // the registered head of the order queue
+  a_order_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    order_count_q != '0 |-> order_head_q == order_q[order_rd_q]);
 
 endmodule
 // verilator lint_on SYNCASYNCNET
