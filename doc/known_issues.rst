@@ -50,9 +50,10 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). Three are proved
-equivalent to the design, one is waived as equivalent, and each other one is
-a gap in its bench that needs a new test.
+by the bench named in their row (``make mutants``). Two are proved
+equivalent to the design, one is waived as equivalent, two more are
+equivalent by reading but not proved, and each other one is a gap in its
+bench that needs a new test.
 
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
