@@ -131,7 +131,10 @@ Missed targets
   the ideal-clock figure by 62 ps on the column-row stall into the input
   stage's next-beat state (``make synth-bitdi``). Seven units missed the
   ideal-clock figure of their netlist when they were last synthesized
-  (``make synth-<unit>``). No layout has been run.
+  (``make synth-<unit>``); the pool and the output unit have since been
+  restructured and meet both figures, with 9 and 48 ps and with 35 and 35 ps
+  to spare (``make synth-pool``, ``make synth-out``), and the BCH decoder
+  meets them with 66 and 97 ps (``make synth-bch``). No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
