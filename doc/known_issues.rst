@@ -37,9 +37,10 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). Three are proved
-equivalent to the design, one is waived as equivalent, and each other one is
-a gap in its bench that needs a new test.
+by the bench named in their row (``make mutants``). Two are proved
+equivalent to the design, one is waived as equivalent, two more are
+equivalent by reading but not proved, and each other one is a gap in its
+bench that needs a new test.
 
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
@@ -140,11 +141,15 @@ Missed targets
   the ideal-clock figure by 62 ps on the column-row stall into the input
   stage's next-beat state (``make synth-bitdi``). Seven units missed the
   ideal-clock figure of their netlist when they were last synthesized
-  (``make synth-<unit>``). No layout has been run. The cell input, demapper
-  and register units meet the estimate (14, 28 and 5 ps to spare) and miss
-  the ideal-clock figure by 138, 247 and 175 ps, on the memory lane's read
-  credit check, the demapper's weight product and the statistics increment
-  (``make synth-cellin``, ``make synth-demap``, ``make synth-regs``).
+  (``make synth-<unit>``); the pool and the output unit have since been
+  restructured and meet both figures, with 9 and 48 ps and with 35 and 35 ps
+  to spare (``make synth-pool``, ``make synth-out``), and the BCH decoder
+  meets them with 66 and 97 ps (``make synth-bch``). No layout has been run.
+  The cell input, demapper and register units meet the estimate (14, 28 and
+  5 ps to spare) and miss the ideal-clock figure by 138, 247 and 175 ps, on
+  the memory lane's read credit check, the demapper's weight product and the
+  statistics increment (``make synth-cellin``, ``make synth-demap``,
+  ``make synth-regs``).
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
