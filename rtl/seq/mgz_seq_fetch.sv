@@ -340,7 +340,9 @@ module mgz_seq_fetch
     end
   end
 
-  assign arrive_valid    = arrive & ~(|fault) & ~cancel & ~start;
+  // an arrival in a cycle that cancels or starts the walk is dropped by the
+  // window's own flush, which keeps the decode queue's valid off this path
+  assign arrive_valid    = arrive & ~(|fault);
   assign arrive_desc     = desc;
   assign arrive_circ     = circ;
   assign arrive_layer    = layer_q;

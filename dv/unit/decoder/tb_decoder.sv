@@ -169,6 +169,9 @@ module tb_decoder
   end
 
   longint hd_writes[MAX_FRAMES];
+  int reported;
+  int late_writes;
+  longint cycles;
 
   // counts of frames that will be offered again restart with the reset
   always @(posedge clk) begin
@@ -332,10 +335,7 @@ module tb_decoder
   // scoreboard
   int passed;
   int failed;
-  int reported;
-  longint cycles;
   int since_report;
-  int late_writes;
   int total_issues;
 
   task automatic judge(input int frame, input logic ok, input string detail);
