@@ -51,4 +51,5 @@ seq/mgz_seq.sv
 seq/mgz_seq_fetch.sv
 seq/mgz_seq_hazard.sv
 seq/mgz_seq_report.sv
+seq/mgz_seq_scan.sv
 mgz_top.sv

@@ -51,6 +51,7 @@ seq/mgz_seq.sv
 seq/mgz_seq_fetch.sv
 seq/mgz_seq_hazard.sv
 seq/mgz_seq_report.sv
+seq/mgz_seq_scan.sv
 mgz_top.sv
 -GLANES=90
 -GSTREAMS=2

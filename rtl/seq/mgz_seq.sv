@@ -137,66 +137,53 @@ module mgz_seq
   assign hd_event     = ldpc_seq_wb_valid & ldpc_seq_wb.hd_done;
   assign iter_to_back = back_valid_q && (back_q.done < back_q.started);
 
-  // window scan
+  // window scan; the per-slot classes are also read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [BUF_DEPTH-1:0] in_layer;
-  logic [BUF_W-1:0] layer_entries;
   logic [WINDOW-1:0] candidate;
-  logic [WINDOW-1:0] slot_busy;
   logic [WINDOW-1:0] eligible;
-  logic [WINDOW-1:0][RUN_W-1:0] run_len;
   logic [WINDOW-1:0] run_whole;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BUF_W-1:0] layer_entries;
+  logic [WINDOW-1:0] slot_busy;
+  logic [WINDOW-1:0][RUN_W-1:0] run_len;
   logic pick_valid;
   logic [SLOT_W-1:0] pick;
 
+  logic [BUF_DEPTH-1:0][LSEQ_W-1:0] entry_lseq;
+  logic [BUF_DEPTH-1:0] entry_repeat;
+  logic [BUF_DEPTH-1:0] entry_last_in_layer;
+
   always_comb begin
-    in_layer = '0;
-    layer_entries = '0;
     for (int slot = 0; slot < BUF_DEPTH; slot++) begin
-      in_layer[slot] = (BUF_W'(slot) < buf_count_q) && (buf_q[slot].lseq == buf_q[0].lseq);
-      layer_entries  = layer_entries + BUF_W'(in_layer[slot]);
+      entry_lseq[slot]          = buf_q[slot].lseq;
+      entry_repeat[slot]        = buf_q[slot].desc.repeat_group;
+      entry_last_in_layer[slot] = buf_q[slot].desc.last_in_layer;
     end
-  end
-
-  // a run (first occurrence and its repeats) may start only when all of it
-  // sits in the window, so that it issues without a gap
-  always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
-      logic open;
-      logic tail_lil;
-      run_len[slot] = RUN_W'(1);
-      run_whole[slot] = 1'b0;
-      open = 1'b1;
-      tail_lil = buf_q[slot].desc.last_in_layer;
-      for (int next = slot + 1; next < BUF_DEPTH; next++) begin
-        if (open) begin
-          if ((BUF_W'(next) < buf_count_q) && buf_q[next].desc.repeat_group) begin
-            run_len[slot] = run_len[slot] + 1'b1;
-            tail_lil = buf_q[next].desc.last_in_layer;
-          end else begin
-            open = 1'b0;
-            run_whole[slot] = (BUF_W'(next) < buf_count_q);
-          end
-        end
-      end
-      if (tail_lil) begin
-        run_whole[slot] = 1'b1;
-      end
-      candidate[slot] = in_layer[slot] && !buf_q[slot].desc.repeat_group && run_whole[slot];
       slot_busy[slot] = busy[buf_q[slot].desc.group];
-      eligible[slot]  = candidate[slot] && !slot_busy[slot];
     end
   end
 
-  always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int slot = WINDOW - 1; slot >= 0; slot--) begin
-      if (eligible[slot]) begin
-        pick_valid = 1'b1;
-        pick = SLOT_W'(slot);
-      end
-    end
-  end
+  mgz_seq_scan #(
+    .BUF_DEPTH(BUF_DEPTH),
+    .WINDOW   (WINDOW),
+    .LSEQ_W   (LSEQ_W)
+  ) u_scan (
+    .count              (buf_count_q),
+    .entry_lseq         (entry_lseq),
+    .entry_repeat       (entry_repeat),
+    .entry_last_in_layer(entry_last_in_layer),
+    .slot_busy          (slot_busy),
+    .in_layer           (in_layer),
+    .layer_entries      (layer_entries),
+    .candidate          (candidate),
+    .eligible           (eligible),
+    .run_len            (run_len),
+    .run_whole          (run_whole),
+    .pick_valid         (pick_valid),
+    .pick               (pick)
+  );
 
   // issue decision
   logic hold;

@@ -5,6 +5,7 @@ DECODER_RTL := rtl/common/mgz_pkg.sv \
   rtl/seq/mgz_seq_fetch.sv \
   rtl/seq/mgz_seq_hazard.sv \
   rtl/seq/mgz_seq_report.sv \
+  rtl/seq/mgz_seq_scan.sv \
   rtl/seq/mgz_seq.sv \
   rtl/ldpc/mgz_ldpc_rotate.sv \
   rtl/ldpc/mgz_ldpc_cnu.sv \
