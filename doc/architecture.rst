@@ -77,8 +77,23 @@ The sequencer issues one circulant a cycle. A column group's first touch in a
 frame reads the pool, later ones read the APP memory. Each group has a counter
 of writes in flight, and a circulant waits only if its own group has one. The
 check-message RAM holds min1, min2, the index of min1 and the total sign for
-each row and the sign of each edge. Write-back is one stream in issue order
-with a fixed read-to-write latency, so a short layer after a long one waits.
+each row and the sign of each edge. Each processing element has two MIN_GEN
+units beside its CNU (``mgz_ldpc_min_gen``). The first rebuilds the previous
+iteration's message from the check-message RAM before the CNU, and the second
+builds the layer's new message at write-back. Write-back is one stream in issue
+order with a fixed read-to-write latency, so a short layer after a long one
+waits.
+
+The sequencer fetches a frame's descriptors pass by pass into a window of
+eight entries and issues from its first four. A frame's stop at its cap or
+budget is decided in the cycle after the last circulant of an iteration
+issues, whatever the state of the next iteration's circulants, so the frame
+behind it starts without waiting on their groups. In a pass that is known to
+be the last (the pass at the cap, or a bypass pass) the fetch goes on into the
+list of the frame waiting in the decode queue instead of starting over, so
+that frame starts after two idle cycles with a full window. Its
+table errors are held until it is taken. Descriptors are read two cycles
+after their address and registered once more before the table checks.
 
 The BCH unit reads a decoded slot's hard decisions for the syndromes, finds
 the error locator and searches the shortened positions. Its error list is kept

@@ -179,7 +179,8 @@ the layer). The decoder stops:
 * after iteration ``cap`` (stop reason cap), with ``cap`` values below 1
   taken as 1,
 * before iteration ``i + 1`` (``i >= 1``) when ``i < cap``, no whole normal
-  slot is free and ``i >= budget`` (stop reason budget).
+  slot is free and ``i >= budget`` (stop reason budget). The slot state is
+  the one in the cycle after the last circulant of iteration ``i`` issues.
 
 The stop reason is converged whenever the last completed iteration converged.
 The reported iteration count is the number of completed iterations. The

@@ -9,12 +9,9 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. Two reach checks of ``make
-formal``, which is not part of CI, fail:
+No test of ``make test`` fails at present. One reach check of ``make
+formal``, which is not part of CI, fails:
 
-- ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
-  reach a frame that waits on the previous frame's write, so the hazard
-  property is checked there within one frame and across squashes only.
 - ``formal pool_reach``: the bound of 10 cycles never sees a slot freed and
   granted again, so "no subslot allocated twice" is checked for first grants
   only.
@@ -44,31 +41,31 @@ a gap in its bench that needs a new test.
   flag, so its reset value never reaches an output.
 - ``mutant M15``: the column-row setup-busy term becomes an and; the bench
   never has a cell arrive during the column setup.
-- ``mutant M17``: the reset value of the decoder's convergence accumulator is
-  inverted, and no test sees a difference after a reset.
-- ``mutant M20``: the reset value of the decoder's hard-decision-done pulse is
-  inverted, and no test sees a difference after a reset.
 
 Weaknesses found by probes
 --------------------------
 
 These do not fail a test today.
 
-- At a frame start the decoder's issue window holds only the descriptors
-  fetched so far, because the fetch runs at the issue rate, so a hazard on
-  the oldest entry in the first iteration can cost a cycle that a full window
-  would hide.
+- The decoder fetches the next frame's descriptors ahead only behind a cap
+  stop and a bypass pass, whose last pass is known when it is fetched. Behind
+  a budget stop, a converged frame or a table error the window starts empty,
+  so a hazard on the oldest entry of the next frame's first layer can cost a
+  cycle that a full window would hide.
 - After frames of a code with high-degree layers, back-to-back frames of a
   low-degree code keep the long write-back latency until a gap in issue (the
   first short rate-1/4 frame after normal rate-9/10 frames stalls 17 cycles in
-  the large build).
-- A frame stopped at its cap or budget is decided only when the first
-  circulant of its next iteration becomes eligible, so the next frame waits
-  for that circulant's group to have no write in flight (seen by reading the
-  sequencer, not measured).
-- The converged-frame squash that restarts the frame behind it is not reached
-  by the decoder bench, because it needs an iteration shorter than the
-  convergence-result latency.
+  the large build, ``make test-decoder-hazard``). Write-back is one write a
+  cycle in issue order and issue is one circulant a cycle, so the backlog
+  drains only in cycles without issue. Removing it needs a write-back faster
+  than issue, which the single write port of the APP memory does not give.
+- The converged-frame squash that restarts the frame behind it cannot be
+  reached. It needs a frame stopped at its cap or budget while the result of
+  its previous iteration is still pending. Every iteration reads the group of
+  the previous iteration's last write, so it ends no earlier than that write
+  lands, and the result is known in the cycle after it, which is the earliest
+  cycle of the stop decision. No test reaches the restart, and the logic is
+  kept in case the result latency grows.
 - The bit deinterleaver's guards against overwriting a parity band before it
   is read, its column-row slot-full stall and the four-cycle hold of a lane's
   next header are never triggered by its bench. A column-row column whose two
@@ -83,16 +80,17 @@ These do not fail a test today.
 Missed targets
 --------------
 
-- Formal: the decoder-hazard and pool proofs are bounded (depths 16, 17 and
-  10, ``make formal``), not complete; one cycle deeper took more than five
-  minutes and k-induction did not finish. The 12-lane proof of the four-word
-  shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
-  90 lanes alone.
+- Formal: the decoder-hazard and pool proofs are bounded (depths 15 and 18
+  for the hazard proof at four column groups, 10 for the pool, ``make
+  formal``), not complete, and k-induction did not finish. The 12-lane proof
+  of the four-word shift covers the rotator only, because ``mgz_ldpc``
+  elaborates at 360 and 90 lanes alone.
 
 - Clock: the synthesis estimate of the whole large build misses 2,222 ps by
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
-  and seven units miss on the ideal-clock figure of their netlist
-  (``make synth-<unit>``). No layout has been run.
+  and other units miss on the ideal-clock figure of their netlist
+  (``make synth-<unit>``). The sequencer and the LDPC core meet both figures
+  (``make synth-seq``, ``make synth-ldpc``). No layout has been run.
 - Throughput: the 92% issue share and the 8% hazard share are measured on
   the decoder alone with an ideal pool (``make test-decoder-issue``,
   ``make test-decoder-hazard``), not yet at the top level with 40 frames of
@@ -127,8 +125,7 @@ Features not built yet
   that such a read returns the old word.
 - The top-level throughput test (``top_throughput``, 40 decoder-bound frames
   on eight streams) exists as a model case but has no testbench run yet.
-- Covering tests of the design review still planned: a formal proof of no
-  read with a write in flight across a frame switch (R-01), a shadow-bank
+- Covering tests of the design review still planned: a shadow-bank
   rewrite during a stream that alternates codes (R-03), more (code,
   modulation) pairs than code slots (R-05), and the ``s2_tiles`` and
   ``top_throughput`` cases at the top level (R-07, R-09).

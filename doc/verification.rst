@@ -68,12 +68,19 @@ Formal proofs
 saying whether it is complete or bounded and at which depth. The rotator's
 four-word shift at 12 lanes (a group of 12 values in four words of 3) is
 proved equal to a plain rotation for every shift and quarter, by
-k-induction. The sequencer, in an abstract write-back environment, never
-issues a circulant on a group with a write still in the pipeline, across
-frame switches and squashes, and a group's repeats follow their run without a
-gap (bounded at 16 cycles in the large build and 17 in the small one). The
-pool at two streams and three slots grants no subslot twice, keeps each
-subslot in the state its owner expects and hands frames to the decoder, the
-BCH and the output in order (bounded at 10 cycles). Reach checks show that
-each bound contains the case it is meant for; the two that do not are listed
-in :doc:`known_issues`.
+k-induction. The sequencer, elaborated with four column groups in an
+abstract write-back environment of 16 entries (every issue gets one write
+notice in issue order, at any time after its layer has issued, and a squash
+drops the rest), never issues a circulant on a group with a write still in
+the pipeline, neither within a frame nor across a frame switch, and a group's
+later quarters and repeats follow their run without a gap (bounded at 15
+cycles in the large build and 18 in the small one). Its reach checks find,
+within the same bounds, a frame that waits on the previous frame's write (at
+11 and 17 cycles), a frame taken with its descriptors fetched ahead, a repeat
+and a squash. The same properties run as concurrent assertions in the
+decoder's bound checkers in every simulation. The pool at two streams and
+three slots grants no subslot twice, keeps each subslot in the state its
+owner expects and hands frames to the decoder, the BCH and the output in
+order (bounded at 10 cycles). Reach checks show that each bound contains the
+case it is meant for; the one that does not is listed in
+:doc:`known_issues`.

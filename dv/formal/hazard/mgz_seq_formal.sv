@@ -9,7 +9,7 @@ module mgz_seq_formal
     parameter int unsigned LANES = 90,
     parameter int unsigned DESC_ENTRIES = 8,
     parameter int unsigned DESC_MAX = 4,
-    parameter int unsigned WB_DEPTH = 32,
+    parameter int unsigned WB_DEPTH = 16,
     parameter int unsigned GROUPS_USED = 4,
     parameter int unsigned ITER_MAX = 3,
     localparam int unsigned WORDS = CIRC_SIZE / LANES,
@@ -48,7 +48,8 @@ module mgz_seq_formal
   mgz_writeback_t ldpc_seq_wb;
 
   mgz_seq #(
-      .LANES(LANES)
+      .LANES (LANES),
+      .GROUPS(GROUPS_USED)
   ) u_seq (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -275,6 +276,7 @@ module mgz_seq_formal
   end
 
   // links between the sequencer's counters and the write-back environment
+  logic last_held_q;
   logic [WB_PTR_W:0] fifo_watch;
 
   always_comb begin
@@ -334,10 +336,15 @@ module mgz_seq_formal
   end
 
   always_ff @(posedge clk) begin
+    // a stopped frame leaves the window and the fetch idle, unless the next
+    // frame's descriptors are being fetched ahead
     if (rst_n && (u_seq.squash_q || !u_seq.running_q)) begin
-      i_window_idle : assert ((u_seq.buf_count_q == '0) && !u_seq.cont_q);
+      i_issue_idle : assert (!u_seq.cont_q);
     end
-    if (rst_n && !u_seq.running_q) begin
+    if (rst_n && (u_seq.squash_q || !u_seq.running_q) && !u_seq.fetch_chained) begin
+      i_window_idle : assert (u_seq.buf_count_q == '0);
+    end
+    if (rst_n && !u_seq.running_q && !u_seq.fetch_chained) begin
       i_fetch_idle : assert (!u_seq.u_fetch.active_q && (u_seq.u_fetch.pipe_valid_q == '0));
     end
     if (rst_n && u_seq.front_valid_q && (u_seq.front_q.stopped || u_seq.front_q.err)) begin
@@ -346,9 +353,20 @@ module mgz_seq_formal
     if (rst_n) begin
       i_window_room : assert (32'(u_seq.buf_count_q) + 32'(u_seq.fetch_inflight) <= BUF_DEPTH);
     end
-    if (rst_n && (u_seq.buf_count_q != '0)) begin
+    if (rst_n && (u_seq.buf_count_q != '0) && last_held_q) begin
       i_window_last :
       assert (u_seq.buf_q[3'(u_seq.buf_count_q-1'b1)].desc.group == u_seq.u_fetch.previous_group_q);
+    end
+  end
+
+  // the last arrival is still the window's last entry until it issues
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_held_q <= 1'b0;
+    end else if (u_seq.arrive_valid) begin
+      last_held_q <= 1'b1;
+    end else if (u_seq.remove && (4'(u_seq.slot_now) + 4'd1 == u_seq.buf_count_q)) begin
+      last_held_q <= 1'b0;
     end
   end
 
@@ -396,6 +414,7 @@ module mgz_seq_formal
              (seq_ldpc_issue.subslot != watch_subslot_q));
       c_repeat : cover (seq_ldpc_issue_valid && seq_ldpc_issue.repeat_group);
       c_squash : cover (seq_ldpc_squash && (wb_count_q != '0));
+      c_ahead : cover (u_seq.fetch_adopt && (u_seq.buf_count_q != '0));
     end
   end
 
@@ -405,6 +424,12 @@ module mgz_seq_formal
       // no circulant reads a group with a write still in flight
       if (run_start && (seq_ldpc_issue.group == watch_group_q)) begin
         a_issue_clear : assert (watch_pending_q == '0);
+      end
+      // nor across a frame switch, where the writes belong to the frame
+      // before
+      if (run_start && (seq_ldpc_issue.group == watch_group_q) && watch_seen_q &&
+          (seq_ldpc_issue.subslot != watch_subslot_q)) begin
+        a_switch_clear : assert (watch_pending_q == '0);
       end
       // later quarters and repeats wait only on their own run
       if (!run_start) begin
