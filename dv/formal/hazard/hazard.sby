@@ -12,7 +12,8 @@ lanes90: depth 18
 timeout 900
 
 [engines]
-smtbmc yices
+check: abc bmc3
+reach: smtbmc yices
 
 [script]
 lanes360: read_slang --top mgz_seq_formal -G LANES=360 mgz_pkg.sv mgz_seq_fetch.sv mgz_seq_hazard.sv mgz_seq_report.sv mgz_seq_scan.sv mgz_seq.sv mgz_seq_formal.sv
