@@ -9,8 +9,28 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present. One reach check of ``make
-formal``, which is not part of CI, fails:
+These top-level tests of ``make test`` fail:
+
+- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
+  (two parity columns, Q = 72) that another memory frame follows closely
+  never leaves the pool, and no later frame comes out; alone it decodes
+  correctly. Both builds.
+- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
+  normal rate-3/5 frame, which a short frame follows. Both builds.
+- ``test-top sat_overflow_loss``: with the core clock stopped while the
+  satellite port sends, the cells and the two frame starts lost past the
+  FIFO are not counted as OVERFLOW and spend no index; the first frame is
+  counted as EARLY_START at the next frame start. Stopping the core clock is
+  the only way the ports can fill the FIFO, and the specification does not
+  say whether the port must account for losses then.
+- ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
+  3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
+  deinterleaver, so the case stops after its third frame. The three frames
+  that reached the demapper were taken without a stall, with 65 cycles of
+  header and table words between them.
+- ``test-top-large input_rate_memory``: the same in the large build.
+
+One reach check of ``make formal``, which is not part of CI, fails:
 
 - ``formal pool_reach``: the bound of 10 cycles never sees a slot freed and
   granted again, so "no subslot allocated twice" is checked for first grants
@@ -47,6 +67,17 @@ Weaknesses found by probes
 
 These do not fail a test today.
 
+- With both lanes busy (``test-top-large input_rate``) the bit deinterleaver
+  refuses 16 header or table beats of the memory lane while a satellite frame
+  is in assembly, and the demapper in turn refuses 8. No cell is refused, so
+  the input rate holds, but those memory frames start a few cycles later.
+- In the small build with both lanes, seven of the eight back-to-back memory
+  frames of ``input_rate`` wait for a slot, so the check of the gap between
+  memory frames rests there on ``input_rate_memory``, which stops at its
+  third frame (see the failing tests).
+- The hazard share at the top level takes the sequencer's own class of each
+  idle cycle from its checker. The issue share is counted from hard-decision
+  writes, apart from the sequencer's bookkeeping.
 - The decoder fetches the next frame's descriptors ahead only behind a cap
   stop and a bypass pass, whose last pass is known when it is fetched. Behind
   a budget stop, a converged frame or a table error the window starts empty,
@@ -74,8 +105,6 @@ These do not fail a test today.
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
   (``tb_bch_bm`` in ``make test-bch``).
-- Interrupt coalescing is tested at the top level with a count of 1 only, and
-  pause, flush and bypass have no top-level test.
 
 Missed targets
 --------------
@@ -91,10 +120,6 @@ Missed targets
   and other units miss on the ideal-clock figure of their netlist
   (``make synth-<unit>``). The sequencer and the LDPC core meet both figures
   (``make synth-seq``, ``make synth-ldpc``). No layout has been run.
-- Throughput: the 92% issue share and the 8% hazard share are measured on
-  the decoder alone with an ideal pool (``make test-decoder-issue``,
-  ``make test-decoder-hazard``), not yet at the top level with 40 frames of
-  the ``top_throughput`` case.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -112,9 +137,6 @@ Features not built yet
   ``make coverage`` does not exist yet;
   ``make pnr``, the equivalence check of routed netlists and the gate-level
   test have not been run.
-- The galois parity check of converged frames runs on the model's frames and
-  in the decoder bench, not on the records that the top-level testbench dumps,
-  which carry only the corrected data bits.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its parity tiles, accumulators and boundary
@@ -123,9 +145,3 @@ Features not built yet
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and
   that such a read returns the old word.
-- The top-level throughput test (``top_throughput``, 40 decoder-bound frames
-  on eight streams) exists as a model case but has no testbench run yet.
-- Covering tests of the design review still planned: a shadow-bank
-  rewrite during a stream that alternates codes (R-03), more (code,
-  modulation) pairs than code slots (R-05), and the ``s2_tiles`` and
-  ``top_throughput`` cases at the top level (R-07, R-09).

@@ -1,9 +1,10 @@
 CELLIN_DIR := dv/unit/cellin
-CELLIN_BUILD ?= build/cellin
+CELLIN_BUILD ?= $(BUILD)/cellin
 CELLIN_SEED ?= 1
 
 CELLIN_RTL := \
   rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/cellin/mgz_cellin_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_sync.sv \
@@ -31,7 +32,7 @@ CELLIN_PARAMS_small := -GSTREAMS=2 -GSLOTS=3
 
 $(CELLIN_BUILD)/%/Vtb_cellin: $(CELLIN_RTL) $(CELLIN_TB) $(CELLIN_DIR)/tb_cellin_tests.svh
 	@mkdir -p $(CELLIN_BUILD)/$*
-	verilator $(CELLIN_VFLAGS) $(CELLIN_PARAMS_$*) --Mdir $(CELLIN_BUILD)/$* $(CELLIN_RTL) $(CELLIN_TB) \
+	verilator $(CELLIN_VFLAGS) $(COV_VFLAGS) $(CELLIN_PARAMS_$*) --Mdir $(CELLIN_BUILD)/$* $(CELLIN_RTL) $(CELLIN_TB) \
 	  > $(CELLIN_BUILD)/$*/verilate.log 2>&1 || (tail -n 30 $(CELLIN_BUILD)/$*/verilate.log; exit 1)
 
 # both builds; a build error or a run without its closing line counts as a failure
@@ -39,7 +40,7 @@ test-cellin:
 	@passed=0; failed=0; \
 	for cfg in large small; do \
 	  if $(MAKE) --no-print-directory $(CELLIN_BUILD)/$$cfg/Vtb_cellin; then \
-	    $(CELLIN_BUILD)/$$cfg/Vtb_cellin +seed=$(CELLIN_SEED) +verilator+rand+reset+2 \
+	    $(CELLIN_BUILD)/$$cfg/Vtb_cellin +seed=$(CELLIN_SEED) +verilator+rand+reset+2 $(COV_RUN) \
 	      +verilator+seed+$(CELLIN_SEED) >$(CELLIN_BUILD)/$$cfg/run.log 2>&1; \
 	    grep -E '^(PASS|FAIL)|^  ' $(CELLIN_BUILD)/$$cfg/run.log \
 	      | sed -E "s/^(PASS|FAIL) ([^ :]+)/\1 \2-$$cfg/"; \
