@@ -86,7 +86,7 @@ These do not fail a test today.
 - After frames of a code with high-degree layers, back-to-back frames of a
   low-degree code keep the long write-back latency until a gap in issue (the
   first short rate-1/4 frame after normal rate-9/10 frames stalls 23 cycles in
-  the large build, ``make sim-decoder-hazard``). Write-back is one write a
+  the large build, ``make test-decoder-hazard``). Write-back is one write a
   cycle in issue order and issue is one circulant a cycle, so the backlog
   drains only in cycles without issue. Removing it needs a write-back faster
   than issue, which the single write port of the APP memory does not give.

@@ -72,8 +72,8 @@ What is not built or not yet checked is listed in `doc/known_issues.rst`.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| circulant issue share, 40 back-to-back normal rate-3/4 frames, decoder alone | at least 92% | 99.73% large, 99.86% small | `make sim-decoder-issue` |
-| hazard stalls, every team code, decoder alone | at most 8% | at most 0.90% large, 0.54% small | `make sim-decoder-hazard` |
+| circulant issue share, 40 back-to-back normal rate-3/4 frames, decoder alone | at least 92% | 99.73% large, 99.86% small | `make test-decoder-issue` |
+| hazard stalls, every team code, decoder alone | at most 8% | at most 0.90% large, 0.54% small | `make test-decoder-hazard` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
 | worst setup slack of the large build, synthesis estimate at the slow corner | 0 ps at 2,222 ps | -310 ps | `make synth` |
 
