@@ -24,11 +24,8 @@ These top-level tests of ``make test`` fail:
   because both frames share the lane's parity readers and band slots. The run
   is kept out of ``sim-inpath``, which the mutant runs use.
 
-Two reach checks of ``make formal``, which is not part of CI, fail:
+One reach check of ``make formal``, which is not part of CI, fails:
 
-- ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
-  reach a frame that waits on the previous frame's write, so the hazard
-  property is checked there within one frame and across squashes only.
 - ``formal pool_reach``: the bound of 10 cycles never sees a slot freed and
   granted again, so "no subslot allocated twice" is checked for first grants
   only.
@@ -69,10 +66,6 @@ line is redundant logic, and none is removed to make its row disappear.
 - ``mutant M26``: equivalent, not proved yet. The search's fail flag is read
   only with its done pulse, and the cycle that raises done also writes the
   flag, so its reset value never reaches an output.
-- ``mutant M17``: the reset value of the decoder's convergence accumulator is
-  inverted, and no test sees a difference after a reset.
-- ``mutant M20``: the reset value of the decoder's hard-decision-done pulse is
-  inverted, and no test sees a difference after a reset.
 
 Weaknesses found by probes
 --------------------------
@@ -90,22 +83,25 @@ These do not fail a test today.
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
-
-- At a frame start the decoder's issue window holds only the descriptors
-  fetched so far, because the fetch runs at the issue rate, so a hazard on
-  the oldest entry in the first iteration can cost a cycle that a full window
-  would hide.
+- The decoder fetches the next frame's descriptors ahead only behind a cap
+  stop and a bypass pass, whose last pass is known when it is fetched. Behind
+  a budget stop, a converged frame or a table error the window starts empty,
+  so a hazard on the oldest entry of the next frame's first layer can cost a
+  cycle that a full window would hide.
 - After frames of a code with high-degree layers, back-to-back frames of a
   low-degree code keep the long write-back latency until a gap in issue (the
-  first short rate-1/4 frame after normal rate-9/10 frames stalls 17 cycles in
-  the large build).
-- A frame stopped at its cap or budget is decided only when the first
-  circulant of its next iteration becomes eligible, so the next frame waits
-  for that circulant's group to have no write in flight (seen by reading the
-  sequencer, not measured).
-- The converged-frame squash that restarts the frame behind it is not reached
-  by the decoder bench, because it needs an iteration shorter than the
-  convergence-result latency.
+  first short rate-1/4 frame after normal rate-9/10 frames stalls 23 cycles in
+  the large build, ``make test-decoder-hazard``). Write-back is one write a
+  cycle in issue order and issue is one circulant a cycle, so the backlog
+  drains only in cycles without issue. Removing it needs a write-back faster
+  than issue, which the single write port of the APP memory does not give.
+- The converged-frame squash that restarts the frame behind it cannot be
+  reached. It needs a frame stopped at its cap or budget while the result of
+  its previous iteration is still pending. Every iteration reads the group of
+  the previous iteration's last write, so it ends no earlier than that write
+  lands, and the result is known in the cycle after it, which is the earliest
+  cycle of the stop decision. No test reaches the restart, and the logic is
+  kept in case the result latency grows.
 - The bit deinterleaver's column-row slot-full stall is not reached by its
   bench. The input stops with the chunk queue, which also stops the drain, so
   the columns cannot get a whole row of chunks ahead of the drain; the stall
@@ -128,11 +124,11 @@ These do not fail a test today.
 Missed targets
 --------------
 
-- Formal: the decoder-hazard and pool proofs are bounded (depths 16, 17 and
-  10, ``make formal``), not complete; one cycle deeper took more than five
-  minutes and k-induction did not finish. The 12-lane proof of the four-word
-  shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
-  90 lanes alone.
+- Formal: the decoder-hazard and pool proofs are bounded (depths 15 and 18
+  for the hazard proof at four column groups, 10 for the pool, ``make
+  formal``), not complete, and k-induction did not finish. The 12-lane proof
+  of the four-word shift covers the rotator only, because ``mgz_ldpc``
+  elaborates at 360 and 90 lanes alone.
 
 - Clock: the synthesis estimate of the whole large build missed 2,222 ps by
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
@@ -150,6 +146,8 @@ Missed targets
   the memory lane's read credit check, the demapper's weight product and the
   statistics increment (``make synth-cellin``, ``make synth-demap``,
   ``make synth-regs``).
+  The sequencer and the LDPC core meet both figures (``make synth-seq``,
+  ``make synth-ldpc``).
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -176,5 +174,3 @@ Features not built yet
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and
   that such a read returns the old word.
-- Covering tests of the design review still planned: a formal proof of no
-  read with a write in flight across a frame switch (R-01).
