@@ -155,8 +155,8 @@ only while the pool holds the chunk queue.
 The guard also spans the frames of one lane. When a frame closes, its last
 bands and its held band may still be unread. The next frame of the lane writes
 no parity word until the closed frame's last parity chunk has left the
-transposer, and its first column-row cell waits for the closed frame's end
-marker. The closed frame has at most two bands and the held band left to read,
+transposer, and the closed frame's end marker waits only for that frame's own
+split chunks, which the column-row unit tells apart by their subslot. The closed frame has at most two bands and the held band left to read,
 about 220 cycles at pool rate. A sequential-mode frame's first parity LLR
 follows its header, 64 table words and at least 1,350 cycles of information
 bits, so there the wait holds the input only while the pool holds the chunk

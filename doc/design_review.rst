@@ -192,8 +192,8 @@ covering test marked *planned* does not exist yet and is listed in
        the second frame's LLRs.
      - data corruption
      - A frame's parity words wait until the lane's closed frame has sent its
-       last parity chunk, and its first column-row cell waits for that
-       frame's end marker.
+       last parity chunk; the closed frame's end marker waits for its own
+       split chunks only.
      - ``test-inpath`` scenario ``colrow_back_to_back`` (pool held at every
        close)
    * - R-20

@@ -96,6 +96,8 @@ module mgz_bitdi
   mgz_chunk_t [LANES_IN-1:0] parity_chunk;
   logic [LANES_IN-1:0] parity_grant;
   logic [LANES_IN-1:0] closer_pending;
+  logic [SUBSLOT_W-1:0] closer_subslot[LANES_IN];
+  logic [LANES_IN-1:0] colrow_holds;
   closer_t close_entry;
   // the plan's band field is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,7 +123,6 @@ module mgz_bitdi
   logic [LANES_IN-1:0] colrow_cells_pending;
   logic [LANES_IN-1:0] colrow_geometry_error;
   logic [LANES_IN-1:0] colrow_setup_busy;
-  logic [LANES_IN-1:0] colrow_busy;
   logic [LANES_IN-1:0] colrow_valid;
   logic [LANES_IN-1:0] colrow_grant;
   mgz_chunk_t [LANES_IN-1:0] colrow_chunk;
@@ -298,15 +299,11 @@ module mgz_bitdi
 
   // a lane's next frame waits until its column-row cells have left the delay
   // line, so the new tables never meet an old cell, and a column-row close
-  // waits until the geometry check has seen every column word. The first
-  // column-row cell of a frame waits for the end marker of the lane's frame
-  // before it, so every piece that the column-row unit still holds at a close
-  // belongs to the closing frame.
+  // waits until the geometry check has seen every column word
   assign stall_s0 = !queue_room || hazard_s0 || (closes_s0 && closer_pending[lane_s0])
       || (colrow_stall != '0)
       || (in_beat_s0.kind == LBEAT_HDR && colrow_cells_pending[lane_s0])
-      || (closes_s0 && column_row_s0 && colrow_setup_busy[lane_s0])
-      || (write_s0 && column_row_s0 && closer_pending[lane_s0]);
+      || (closes_s0 && column_row_s0 && colrow_setup_busy[lane_s0]);
   assign advance_s0 = in_valid_s0 && !stall_s0;
 
   // next lane position
@@ -573,7 +570,8 @@ module mgz_bitdi
         .cells_pending (colrow_cells_pending[l]),
         .geometry_error(colrow_geometry_error[l]),
         .setup_busy    (colrow_setup_busy[l]),
-        .busy          (colrow_busy[l]),
+        .closing_subslot(closer_subslot[l]),
+        .holds_closing (colrow_holds[l]),
         .stream_stall  (stream_stall),
         .stream_want   (stream_want),
         .stream_fire   (stream_fire),
@@ -667,7 +665,7 @@ module mgz_bitdi
       .close_entry     (close_entry),
       .cells_pending   (colrow_cells_pending),
       .nat_pending     (nat_pending),
-      .colrow_busy     (colrow_busy),
+      .colrow_holds    (colrow_holds),
       .parity_busy     (parity_busy),
       .plan_busy       (plan_busy),
       .nat_push        (push_nat_s2),
@@ -679,6 +677,7 @@ module mgz_bitdi
       .parity_chunk    (parity_chunk),
       .parity_grant    (parity_grant),
       .closer_pending  (closer_pending),
+      .closer_subslot  (closer_subslot),
       .closed_pulse    (closed_pulse),
       .queue_room      (queue_room),
       .bitdi_pool_valid(bitdi_pool_valid),

@@ -25,7 +25,8 @@ module mgz_bitdi_colrow
     output logic cells_pending,
     output logic geometry_error,
     output logic setup_busy,
-    output logic busy,
+    input logic [SUBSLOT_W-1:0] closing_subslot,
+    output logic holds_closing,
     input logic stream_stall,
     output logic [1:0] stream_want,
     output logic [1:0] stream_fire,
@@ -513,7 +514,8 @@ module mgz_bitdi_colrow
   logic pick_valid;
   logic [COLUMN_W-1:0] pointer_q;
   logic merge_hold;
-  logic merge_busy;
+  logic merge_holds_closing;
+  logic slots_hold_closing_q;
 
   // columns from the pointer upwards first, then from column 0; the grant is
   // one-hot and the hold only gates it, so the piece mux stays shallow
@@ -549,7 +551,8 @@ module mgz_bitdi_colrow
       .piece_valid(pick_valid),
       .piece      (pick),
       .hold       (merge_hold),
-      .busy       (merge_busy),
+      .closing_subslot(closing_subslot),
+      .holds_closing(merge_holds_closing),
       .chunk_valid(chunk_valid),
       .chunk      (chunk),
       .chunk_grant(chunk_grant)
@@ -572,10 +575,22 @@ module mgz_bitdi_colrow
 
   assign cells_pending = delay_valid_q != '0;
 
-  always_comb begin
-    busy = merge_busy || (delay_valid_q != '0);
-    busy = busy || (slot_valid_q != '0) || (end_slot_valid_q != '0);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slots_hold_closing_q <= 1'b0;
+    end else begin
+      slots_hold_closing_q <= 1'b0;
+      for (int c = 0; c < COLUMNS; c++) begin
+        if ((slot_valid_q[c] && slot_q[c].subslot == closing_subslot)
+            || (end_slot_valid_q[c] && end_slot_q[c].subslot == closing_subslot)) begin
+          slots_hold_closing_q <= 1'b1;
+        end
+      end
+    end
   end
+
+  assign holds_closing = slots_hold_closing_q || merge_holds_closing;
+
 
   function automatic logic [LLR_W-1:0] llr_at(logic [LBEAT_PAYLOAD_W-1:0] llrs, logic [3:0] index);
     logic [LLR_W-1:0] result;

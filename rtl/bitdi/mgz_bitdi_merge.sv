@@ -11,7 +11,8 @@ module mgz_bitdi_merge
     input logic piece_valid,
     input piece_t piece,
     output logic hold,
-    output logic busy,
+    input logic [SUBSLOT_W-1:0] closing_subslot,
+    output logic holds_closing,
     output logic chunk_valid,
     output mgz_chunk_t chunk,
     input logic chunk_grant
@@ -256,6 +257,23 @@ module mgz_bitdi_merge
 
 
   assign hold = merge_hold;
-  assign busy = merge_valid_q || update_valid_q || (store_valid_q != '0) || (out_count_q != '0);
+
+  // whether a piece or chunk of the lane's closing frame is still here, a
+  // cycle late, which the frame's end marker waits for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holds_closing <= 1'b0;
+    end else begin
+      holds_closing <= (merge_valid_q && merge_q.subslot == closing_subslot)
+          || (update_valid_q && update_q.subslot == closing_subslot)
+          || (out_count_q != '0 && out_head_q.subslot == closing_subslot)
+          || (out_count_q == OUT_COUNT_W'(OUT_ENTRIES) && out_tail_q.subslot == closing_subslot);
+      for (int s = 0; s < STORE_ENTRIES; s++) begin
+        if (store_valid_q[s] && store_subslot_q[s] == closing_subslot) begin
+          holds_closing <= 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule

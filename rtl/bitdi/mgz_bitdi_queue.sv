@@ -14,7 +14,7 @@ module mgz_bitdi_queue
     input closer_t close_entry,
     input logic [LANES_IN-1:0] cells_pending,
     input logic [LANES_IN-1:0] nat_pending,
-    input logic [LANES_IN-1:0] colrow_busy,
+    input logic [LANES_IN-1:0] colrow_holds,
     input logic [LANES_IN-1:0] parity_busy,
     input logic [LANES_IN-1:0] plan_busy,
     input logic nat_push,
@@ -26,6 +26,7 @@ module mgz_bitdi_queue
     input mgz_chunk_t [LANES_IN-1:0] parity_chunk,
     output logic [LANES_IN-1:0] parity_grant,
     output logic [LANES_IN-1:0] closer_pending,
+    output logic [SUBSLOT_W-1:0] closer_subslot[LANES_IN],
     output logic [LANES_IN-1:0] closed_pulse,
     output logic queue_room,
     output logic bitdi_pool_valid,
@@ -50,6 +51,7 @@ module mgz_bitdi_queue
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
       closer_pending[l] = closer_q[l].pending;
+      closer_subslot[l] = closer_q[l].subslot;
     end
   end
 
@@ -101,7 +103,7 @@ module mgz_bitdi_queue
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
       close_ready[l] = closer_q[l].pending && closed_sent_q[l] && !nat_pending[l]
-          && !colrow_busy[l] && !parity_busy[l]
+          && !colrow_holds[l] && !parity_busy[l]
           && !plan_busy[l];
     end
   end
