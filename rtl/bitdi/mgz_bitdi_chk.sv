@@ -2,6 +2,7 @@ module mgz_bitdi_chk
   import mgz_pkg::*;
 #(
     parameter  int unsigned QUEUE_DEPTH   = 16,
+    parameter  int unsigned STORE_ENTRIES = 48,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
@@ -14,7 +15,13 @@ module mgz_bitdi_chk
     input mgz_chunk_t queue_push_chunk,
     input logic [QUEUE_COUNT_W-1:0] queue_count,
     input logic [1:0] store_refused,
-    input logic [1:0] store_left,
+    input logic [1:0] end_ok,
+    input logic [SUBSLOT_W-1:0] end_subslot_0,
+    input logic [SUBSLOT_W-1:0] end_subslot_1,
+    input logic [STORE_ENTRIES-1:0] store_valid_0,
+    input logic [STORE_ENTRIES-1:0] store_valid_1,
+    input logic [SUBSLOT_W-1:0] store_subslot_0[STORE_ENTRIES],
+    input logic [SUBSLOT_W-1:0] store_subslot_1[STORE_ENTRIES],
     input logic skid_valid,
     input logic in_valid,
     input logic [1:0] out_count_0,
@@ -79,7 +86,17 @@ module mgz_bitdi_chk
      bitdi_regs_err.sat_protocol, bitdi_regs_err.sat_drop, bitdi_regs_err.refused_write} == '0)
   else $error("bit deinterleaver raised an error cause it does not own");
 
-  // every piece of a frame that ends well has found its other part
+  // every piece of a frame that ends well has found its other part and left
+  logic [1:0] store_left;
+
+  always_comb begin
+    store_left = '0;
+    for (int e = 0; e < STORE_ENTRIES; e++) begin
+      if (end_ok[0] && store_valid_0[e] && store_subslot_0[e] == end_subslot_0) store_left[0] = 1'b1;
+      if (end_ok[1] && store_valid_1[e] && store_subslot_1[e] == end_subslot_1) store_left[1] = 1'b1;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) store_left == '0)
   else $error("column-row boundary store not empty at a frame's end marker");
 
@@ -107,10 +124,16 @@ bind mgz_bitdi mgz_bitdi_chk #(
       g_colrow[0].u_colrow.u_merge.merge_valid_q && !g_colrow[0].u_colrow.u_merge.piece_whole
           && !g_colrow[0].u_colrow.u_merge.hit && !g_colrow[0].u_colrow.u_merge.free_found
     }),
-    .store_left({
-      u_out.close_grant[1] && u_out.closer_q[1].kind == mgz_pkg::CHUNK_END_OK && g_colrow[1].u_colrow.u_merge.store_valid_q != '0,
-      u_out.close_grant[0] && u_out.closer_q[0].kind == mgz_pkg::CHUNK_END_OK && g_colrow[0].u_colrow.u_merge.store_valid_q != '0
+    .end_ok({
+      u_out.close_grant[1] && u_out.closer_q[1].kind == mgz_pkg::CHUNK_END_OK,
+      u_out.close_grant[0] && u_out.closer_q[0].kind == mgz_pkg::CHUNK_END_OK
     }),
+    .end_subslot_0(u_out.closer_q[0].subslot),
+    .end_subslot_1(u_out.closer_q[1].subslot),
+    .store_valid_0(g_colrow[0].u_colrow.u_merge.store_valid_q),
+    .store_valid_1(g_colrow[1].u_colrow.u_merge.store_valid_q),
+    .store_subslot_0(g_colrow[0].u_colrow.u_merge.store_subslot_q),
+    .store_subslot_1(g_colrow[1].u_colrow.u_merge.store_subslot_q),
     .skid_valid(skid_valid_q),
     .in_valid(in_valid_s0),
     .out_count_0(g_colrow[0].u_colrow.u_merge.out_count_q),
