@@ -11,31 +11,24 @@ Failing tests
 
 These top-level tests of ``make test`` fail:
 
-- ``test-top modes_s2_tiles``: an 8PSK normal rate-3/5 frame in DVB-S2 style
-  (two parity columns, Q = 72) that another memory frame follows closely
-  never leaves the pool, and no later frame comes out; alone it decodes
-  correctly. Both builds.
-- ``test-top modes_alternate``: the same hang at the stream's second 8PSK
-  normal rate-3/5 frame, which a short frame follows. Both builds.
 - ``test-top sat_overflow_loss``: with the core clock stopped while the
   satellite port sends, the cells and the two frame starts lost past the
   FIFO are not counted as OVERFLOW and spend no index; the first frame is
   counted as EARLY_START at the next frame start. Stopping the core clock is
   the only way the ports can fill the FIFO, and the specification does not
   say whether the port must account for losses then.
-- ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
-  3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
-  deinterleaver, so the case stops after its third frame. The memory lane
-  also leaves 77 cycles between back-to-back frames, 12 of them idle, where
-  the specification allows only the 65 header and table words. The three
-  frames that reached the demapper were taken without a stall.
-- ``test-top input_rate``: with both lanes at once the demapper takes every
-  cell without a stall, but in the large build the bit deinterleaver refuses
-  satellite-lane LLR beats for 1 or 2 cycles inside four of the nine
-  satellite frames (8PSK 3/5 and 16APSK 3/4 in DVB-S2 style, 16-QAM and
-  64-QAM), which the demapper's queue absorbs, and the memory lane leaves 2
-  to 12 idle cycles between back-to-back frames besides the 65 header and
-  table words.
+- ``test-top input_rate_memory``: the 16APSK normal 3/4 frame in DVB-S2 style,
+  whose parity column starts at its first row, follows the 8PSK normal 3/5
+  frame on the memory lane, and the bit deinterleaver holds its first cells
+  45 cycles (40 reach the demapper's input) while the 8PSK frame's last
+  parity bands are read, as in ``test-inpath colrow_back_to_back-38``. The
+  8PSK frame itself is held 6 cycles at the bit deinterleaver, which the
+  demapper's queue absorbs; the cause is not found. In the small build the
+  later frames also wait thousands of cycles for a slot. Both builds.
+- ``test-top input_rate``: in the large build the bit deinterleaver holds
+  the memory lane's 8PSK normal 3/5 frame in DVB-S2 style for 7 cycles,
+  which the demapper's queue absorbs (the demapper takes every cell); the
+  cause is not found. The small build passes.
 - ``test-inpath colrow_back_to_back-38``: a column-row 16APSK 3/4 normal frame,
   whose parity column starts at its first row, follows two 8PSK 3/5 normal
   frames on the same lane at full pool rate. Its first cells wait about 90
