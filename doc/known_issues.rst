@@ -11,12 +11,20 @@ Failing tests
 
 These top-level tests of ``make test`` fail:
 
-- ``test-top input_rate_memory``: back-to-back memory frames of 8PSK normal
-  3/5 and 16APSK normal 3/4 in DVB-S2 style never leave the bit
-  deinterleaver, so the case stops after its third frame. The three frames
-  that reached the demapper were taken without a stall, with 65 cycles of
-  header and table words between them.
+- ``test-top input_rate_memory``: the 16APSK normal 3/4 frame in DVB-S2 style,
+  whose parity column starts at its first row, follows the 8PSK normal 3/5
+  frame on the memory lane, and the bit deinterleaver holds its first cells
+  45 cycles (40 reach the demapper's input) while the 8PSK frame's last
+  parity bands are read, as in ``test-inpath colrow_back_to_back-38``. The
+  8PSK frame itself is held 6 cycles at the bit deinterleaver, which the
+  demapper's queue absorbs; the cause is not found. In the small build the
+  later frames also wait thousands of cycles for a slot.
 - ``test-top-large input_rate_memory``: the same in the large build.
+- ``test-top input_rate``: in the large build the bit deinterleaver holds
+  the memory lane's 8PSK normal 3/5 frame in DVB-S2 style for 7 cycles,
+  which the demapper's queue absorbs (the demapper takes every cell); the
+  cause is not found. The small build passes.
+- ``test-top-large input_rate``: the large-build run of the line above.
 - ``test-inpath colrow_back_to_back-38``: a column-row 16APSK 3/4 normal frame,
   whose parity column starts at its first row, follows two 8PSK 3/5 normal
   frames on the same lane at full pool rate. Its first cells wait about 90
