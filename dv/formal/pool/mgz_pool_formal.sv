@@ -32,6 +32,7 @@ module mgz_pool_formal
 );
 
   localparam int unsigned BCH_FRAMES = 3;
+  localparam int unsigned BCH_W = $clog2(BCH_FRAMES + 1);
 
   logic rst_n;
   logic pool_cellin_alloc_ready;
@@ -175,17 +176,17 @@ module mgz_pool_formal
   end
 
   // a stream's frames end in the order they were granted, because one lane
-  // carries each stream and the lane assembles one frame at a time
+  // carries each stream and the lane assembles one frame at a time; the
+  // ownership proof drops this rule (POOL_ANY_END_ORDER) to keep its cone small
   logic chunk_filling;
   logic chunk_first;
-  logic [BCH_FRAMES:0] bch_held;
-  logic bch_result_oldest;
 
   always_comb begin
     chunk_filling = 1'b0;
     chunk_first = 1'b1;
     if (32'(bitdi_pool_chunk.subslot) < SUBSLOTS) begin
       chunk_filling = u_chk.track_q[bitdi_pool_chunk.subslot].state == ST_FILLING;
+`ifndef POOL_ANY_END_ORDER
       for (int i = 0; i < SUBSLOTS; i++) begin
         if ((u_chk.track_q[i].state == ST_FILLING) &&
             (u_chk.track_q[i].stream == u_chk.track_q[bitdi_pool_chunk.subslot].stream) &&
@@ -195,19 +196,25 @@ module mgz_pool_formal
           chunk_first = 1'b0;
         end
       end
+`endif
     end
-    bch_held = '0;
-    bch_result_oldest = 32'(bch_pool_result.subslot) < SUBSLOTS;
-    for (int i = 0; i < SUBSLOTS; i++) begin
-      if (u_chk.track_q[i].state == ST_BCH) begin
-        bch_held = bch_held + 1'b1;
-        if ((32'(bch_pool_result.subslot) < SUBSLOTS) &&
-            older(u_chk.track_q[i].decode_seq,
-                        u_chk.track_q[bch_pool_result.subslot].decode_seq,
-                        u_chk.decode_count_q)) begin
-          bch_result_oldest = 1'b0;
-        end
+  end
+
+  // frames in the BCH unit, which answers in the order it took them
+  logic [BCH_FRAMES-1:0][SUBSLOT_W-1:0] bch_fifo_q;
+  logic [BCH_W-1:0] bch_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bch_held <= '0;
+    end else begin
+      if (bch_pool_result_valid) begin
+        for (int k = 0; k + 1 < BCH_FRAMES; k++) bch_fifo_q[k] <= bch_fifo_q[k+1];
       end
+      if (pool_bch_valid && bch_pool_ready) begin
+        bch_fifo_q[bch_held-BCH_W'(bch_pool_result_valid)] <= pool_bch_frame.subslot;
+      end
+      bch_held <= bch_held + BCH_W'(pool_bch_valid && bch_pool_ready) - BCH_W'(bch_pool_result_valid);
     end
   end
 
@@ -230,10 +237,9 @@ module mgz_pool_formal
       assume (32'(seq_pool_decoded.subslot) < SUBSLOTS);
       assume (u_chk.track_q[seq_pool_decoded.subslot].state == ST_DECODING);
     end
-    if (bch_held == (BCH_FRAMES + 1)'(BCH_FRAMES)) assume (!bch_pool_ready);
+    if (bch_held == BCH_W'(BCH_FRAMES)) assume (!bch_pool_ready);
     if (bch_pool_result_valid) begin
-      assume (bch_result_oldest);
-      assume (u_chk.track_q[bch_pool_result.subslot].state == ST_BCH);
+      assume ((bch_held != '0) && (bch_pool_result.subslot == bch_fifo_q[0]));
     end
     if (out_pool_pop_valid) begin
       assume (32'(out_pool_pop_stream) < STREAMS);

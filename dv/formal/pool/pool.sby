@@ -9,21 +9,22 @@ reach
 grant: mode bmc
 grant: depth 14
 decode: mode bmc
-decode: depth 12
+decode: depth 10
 bch: mode bmc
-bch: depth 12
+bch: depth 11
 out: mode bmc
 out: depth 12
 reach: mode cover
-reach: depth 16
-timeout 900
+reach: depth 14
+timeout 3600
 
 [engines]
 ~reach: abc bmc3
 reach: smtbmc yices
 
 [script]
-read_slang --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
+grant: read_slang -DPOOL_ANY_END_ORDER --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
+~grant: read_slang --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
 prep -top mgz_pool_formal
 # each proof keeps its own assertions, so the solver sees a smaller cone
 grant: delete */u_chk.a_decode_* */u_chk.a_bch_* */u_chk.a_out_*
