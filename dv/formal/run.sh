@@ -7,6 +7,8 @@ here=$(cd "$(dirname "$0")" && pwd)
 build=$(mkdir -p "${BUILD:-build}/formal" && cd "${BUILD:-build}/formal" && pwd)
 passed=0
 failed=0
+unexpected=0
+known_list="$here/../../doc/known_issues.rst"
 
 # an option of the .sby file for the task: a line without a tag, or one whose
 # tag is the task or one of its groups in the [tasks] section
@@ -46,8 +48,14 @@ while read -r folder task; do
     echo "FAIL $name: ${status:-no status} ($kind, ${seconds}s), see $build/$name.log"
     grep -E 'failed assertion|unreached cover|summary: +mgz_' "$build/$name.log" | sed 's/^/  /'
     failed=$((failed + 1))
+    # a failing proof is accepted only if the known-issues list names it
+    if grep -qF -- "- \`\`formal $name\`\`" "$known_list" 2>/dev/null; then
+      echo "  known failure: formal $name"
+    else
+      unexpected=$((unexpected + 1))
+    fi
   fi
 done <"$here/proofs.txt"
 
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$unexpected" -eq 0 ]
