@@ -14,7 +14,7 @@ COV_TB = $(COV_DIR)/tb/verilator-small
 COV_VFLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -j $(COV_JOBS) --build-jobs $(COV_JOBS))
 COV_RUN = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$@-$$(date +%s%N).dat)
 
-.PHONY: coverage coverage-units coverage-top coverage-report
+.PHONY: coverage coverage-units coverage-top coverage-report test-verilator
 
 # the report also fails the run when a bench or test failed unexpectedly
 coverage:
@@ -24,10 +24,12 @@ coverage:
 	@$(MAKE) --no-print-directory coverage-top; echo $$? > $(COV_DIR)/top.status
 	@$(MAKE) --no-print-directory coverage-report
 
+# the benches build in a folder of their own; MAKEFLAGS is cleared so that a
+# BUILD given on the command line does not reach them
 coverage-units:
-	@mkdir -p $(COV_DIR)/units
-	@set -o pipefail; COVERAGE=1 COV_DIR=$(COV_DIR) BUILD=$(COV_DIR)/units \
-	  dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
+	@mkdir -p $(COV_DIR)/units $(COV_DATA)
+	@set -o pipefail; env -u MAKEFLAGS -u MAKELEVEL COVERAGE=1 COV_DIR=$(COV_DIR) \
+	  BUILD=$(COV_DIR)/units dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
 
 # the top-level build runs a few tests only, so its C++ is compiled without
 # optimization, which takes a fraction of the time of the default
@@ -70,3 +72,8 @@ coverage-report:
 	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst \
 	  --known doc/known_issues.rst --runs $(COV_DIR)/units $(COV_DIR)/top \
 	  --out $(COV_DIR)/report.txt
+
+# one frame test on the Verilator build of the small top, which CI runs to keep
+# the testbench building and running in Verilator
+test-verilator:
+	@$(MAKE) --no-print-directory coverage-top COV_TOP_TESTS=mem_qpsk

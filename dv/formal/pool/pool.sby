@@ -16,7 +16,7 @@ out: mode bmc
 out: depth 12
 reach: mode cover
 reach: depth 14
-timeout 3600
+timeout 1800
 
 [engines]
 ~reach: abc bmc3
