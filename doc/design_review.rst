@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added cases
-R-15 to R-18. Each row gives the case that failed on the plan, its severity,
+R-15 to R-18. The bit deinterleaver's move of its parity tiles and boundary
+store into RAM was reviewed the same way and added R-19 to R-21. Each row gives the case that failed on the plan, its severity,
 the fix now in the specification, and the test or run that covers it. A
 covering test marked *planned* does not exist yet and is listed in
 :doc:`known_issues`.
@@ -50,8 +51,8 @@ covering test marked *planned* does not exist yet and is listed in
      - Writes to an active bank, a bank with frames in flight, or a descriptor
        inside such a bank's range are refused with SLVERR and counted.
        In-flight counts are readable.
-     - ``test-top regs_refuse`` and ``refuse_inflight``; planned: shadow-bank
-       rewrite during an alternating stream
+     - ``test-top regs_refuse``, ``refuse_inflight`` and ``modes_alternate``
+       (fails, see :doc:`known_issues`)
    * - R-04
      - Strict global output order and a flush that waits made the engine hang:
        one full output ring blocks every stream, the pool fills and flush
@@ -69,7 +70,7 @@ covering test marked *planned* does not exist yet and is listed in
      - requirement missed
      - Thirty-two code slots and 32 separate table sets, each with two banks.
        The MODCOD map and the memory descriptor name one of each.
-     - planned: more (code, modulation) pairs than code slots
+     - ``test-top modes_pairs``
    * - R-06
      - A core reset in mid-traffic left AXI bursts and responses outstanding,
        whose stale responses then reached the reset engine, and an AXI4-Lite
@@ -87,8 +88,9 @@ covering test marked *planned* does not exist yet and is listed in
      - requirement missed
      - Groups are stored in natural lane order; a parity tile is Q groups by
        24 lanes, sized from QPSK 1/4 and 8PSK 3/5 normal.
-     - ``test-inpath`` full-rate runs with parity reordering; planned: the
-       ``s2_tiles`` case at the top level
+     - ``test-inpath`` full-rate runs with parity reordering and
+       ``test-top modes_s2_tiles`` (fails, see :doc:`known_issues`),
+       ``test-top input_rate`` (8PSK 3/5 normal among its frames)
    * - R-08
      - In-order issue stalled every circulant behind a conflicting one.
      - requirement missed
@@ -103,8 +105,8 @@ covering test marked *planned* does not exist yet and is listed in
      - The throughput test uses decoder-bound 1024-QAM or 4096-QAM normal
        frames with ten or more average iterations, counts from first to last
        issue over 40 frames and excludes squashed circulants.
-     - ``test-decoder-issue`` (decoder alone); planned: ``top_throughput``
-       at the top level
+     - ``test-decoder-issue`` (decoder alone) and ``test-top throughput``
+       (the ``top_throughput`` case, both builds)
    * - R-10
      - A group touched ``dv`` times an iteration needs about
        ``dv * (P + d + 1)`` cycles. A short rate-9/10 code with degree-4
@@ -114,8 +116,8 @@ covering test marked *planned* does not exist yet and is listed in
      - The code builder checks the bound for every group and builds within it.
        The team's short 9/10 code (K = 14,760, 41 information groups, four
        layers) uses weight-2 blocks, one layer touched twice and another once.
-     - the code builder's bound check (``make model-codes``) and
-       ``test-decoder-hazard``
+     - the code builder's bound check (``make model-codes``),
+       ``test-decoder-hazard`` and ``test-top hazard_share`` (both builds)
    * - R-11
      - Short DVB codes with few row groups have weight-2 and weight-3 blocks,
        so a group appears more than once in a layer, which the plan refused.
@@ -163,7 +165,7 @@ covering test marked *planned* does not exist yet and is listed in
      - The quota counts normal slots occupied (a slot holding any short frame
        of the stream counts once), at most ``SLOTS - 1``, and short frames
        fill partly used slots first.
-     - ``test-poolout`` case short_quota
+     - ``test-poolout`` case short_quota and ``test-top modes_subslots``
    * - R-17
      - With A, B, B' (repeat of B) and C in the issue window, a hazard on A
        clearing one cycle after B issued let A slip between B and B', so B'
@@ -182,3 +184,32 @@ covering test marked *planned* does not exist yet and is listed in
        group, the final entry ends a layer, the layer degree fits) and a
        violation ends the frame with a table error.
      - ``test-decoder`` cases R-18 and R-18_next
+   * - R-19
+     - Two column-row 8PSK 3/5 normal frames back to back on one lane, with the
+       chunk queue held at the first frame's close: the first frame's held
+       band and last bands are still unread when the second frame's streams
+       write the same row-store addresses, so the first frame's chunks carry
+       the second frame's LLRs.
+     - data corruption
+     - A frame's parity words wait until the lane's closed frame has sent its
+       last parity chunk, and its first column-row cell waits for that
+       frame's end marker.
+     - ``test-inpath`` scenario ``colrow_back_to_back`` (pool held at every
+       close)
+   * - R-20
+     - Two pieces of one split chunk reach the boundary store in consecutive
+       cycles (16 columns, twists 5 and 0, ``R mod 24 = 18``). If the first
+       piece's tag were set only in the update stage, the second would miss
+       it, take a second entry, and neither would complete.
+     - data loss
+     - A new entry is taken in the lookup stage and counts as taken, with its
+       tag, for the next lookup; the drain sends one piece a cycle.
+     - ``test-inpath`` scenario ``column_row_pieces``, with the checker's
+       empty-store assertion at every column-row end marker
+   * - R-21
+     - With ``Q`` not a multiple of 12 the last block of a band has padding
+       columns, which would write groups past the frame.
+     - minor
+     - Only columns with ``12k + w < Q`` are sent.
+     - ``test-inpath`` runs with ``Q`` of 5, 9, 12, 18, 20 and 25 and the
+       bench's check that every chunk address is expected

@@ -30,7 +30,11 @@ state with assertions on. Assertions sit in checker modules bound to each
 unit.
 
 The decoder, the BCH decoder and the input datapath also have benches of
-their own, because their corner cases are hard to reach from the ports.
+their own, because their corner cases are hard to reach from the ports. The
+Berlekamp-Massey stage has a further bench that loads syndrome sets drawn
+directly rather than computed from a received word, so that the final length
+``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
+from a separate textbook Berlekamp-Massey over galois fields.
 
 Running
 -------
@@ -50,6 +54,12 @@ control logic, each with its old text, new text and the test that must catch
 it. The table is committed before any mutant runs. A row leaves it only if its
 line is gone or it does not build, and later draws only add rows. A unit's
 rows join CI once the unit's own tests pass.
+
+A mutant that no test can catch is proved equivalent instead. ``make
+mutants-equiv`` puts the mutated copy of the satellite lane beside the
+original in one miter, resets both together, leaves every input free and
+proves with SymbiYosys (``abc pdr``, unbounded) that their outputs agree in
+every cycle, data fields counted only with their valid.
 
 Formal proofs
 -------------

@@ -1,4 +1,6 @@
 common/mgz_pkg.sv
+common/mgz_ram_pkg.sv
+bitdi/mgz_bitdi_pkg.sv
 bch/mgz_bch_gf_pkg.sv
 cellin/mgz_cellin_pkg.sv
 regs/mgz_regs_pkg.sv
@@ -11,14 +13,16 @@ bch/mgz_bch_search.sv
 bch/mgz_bch_syndrome.sv
 bitdi/mgz_bitdi.sv
 bitdi/mgz_bitdi_colrow.sv
-bitdi/mgz_bitdi_column.sv
+bitdi/mgz_bitdi_geometry.sv
+bitdi/mgz_bitdi_merge.sv
+bitdi/mgz_bitdi_parity.sv
 bitdi/mgz_bitdi_plan.sv
-bitdi/mgz_bitdi_reader.sv
-bitdi/mgz_bitdi_strided.sv
-bitdi/mgz_bitdi_tile.sv
+bitdi/mgz_bitdi_queue.sv
+bitdi/mgz_bitdi_rows.sv
 cellin/mgz_cellin.sv
 cellin/mgz_cellin_admit.sv
 cellin/mgz_cellin_buffer.sv
+cellin/mgz_cellin_loss.sv
 cellin/mgz_cellin_lane_out.sv
 cellin/mgz_cellin_mem_cells.sv
 cellin/mgz_cellin_mem_ring.sv
@@ -33,6 +37,8 @@ common/mgz_sync.sv
 demap/mgz_demap.sv
 ldpc/mgz_ldpc.sv
 ldpc/mgz_ldpc_cnu.sv
+ldpc/mgz_ldpc_commit.sv
+ldpc/mgz_ldpc_min_gen.sv
 ldpc/mgz_ldpc_rotate.sv
 out/mgz_out.sv
 out/mgz_out_pack.sv
@@ -47,4 +53,6 @@ regs/mgz_regs_mem.sv
 regs/mgz_regs_stream.sv
 seq/mgz_seq.sv
 seq/mgz_seq_fetch.sv
+seq/mgz_seq_hazard.sv
+seq/mgz_seq_report.sv
 mgz_top.sv

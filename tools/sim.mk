@@ -39,26 +39,26 @@ sim-regs:
 	$(call sim_total,sim-regs,regs-large regs-small)
 
 sim-cellin:
-	$(call sim_run,cellin,tb_cellin,mgz_cellin,+incdir+$(CELLIN_DIR) +seed=$(SIM_SEED) $(CELLIN_RTL) $(CELLIN_TB))
-	$(call sim_total,sim-cellin,cellin)
+	$(call sim_run,cellin-large,tb_cellin,mgz_cellin,+incdir+$(CELLIN_DIR) $(CELLIN_PARAMS_large) +seed=$(SIM_SEED) $(CELLIN_RTL) $(CELLIN_TB))
+	$(call sim_run,cellin-small,tb_cellin,mgz_cellin,+incdir+$(CELLIN_DIR) $(CELLIN_PARAMS_small) +seed=$(SIM_SEED) $(CELLIN_RTL) $(CELLIN_TB))
+	$(call sim_total,sim-cellin,cellin-large cellin-small)
 
 sim-decoder: $(DECODER_OUT)/vectors/count.txt
 	$(call sim_run,decoder-large,tb_decoder,mgz_ldpc,-GLANES=360 +seed=$(SIM_SEED) +vectors=$(DECODER_OUT)/vectors $(DECODER_SRC))
 	$(call sim_run,decoder-small,tb_decoder,mgz_ldpc,-GLANES=90 +seed=$(SIM_SEED) +vectors=$(DECODER_OUT)/vectors $(DECODER_SRC))
 	$(call sim_total,sim-decoder,decoder-large decoder-small)
 
-sim-bch: $(BCH_BUILD)/vectors.txt
+sim-bch: $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/bm_vectors.txt
 	$(call sim_run,bch-large,tb_bch,mgz_bch,-GLANES=360 -GCHIEN_PAR=90 +vectors=$(BCH_BUILD)/vectors.txt +seed=$(SIM_SEED) +hd_ready_pct=70 +out_ready_pct=60 $(BCH_RTL) $(BCH_TB))
 	$(call sim_run,bch-small,tb_bch,mgz_bch,-GLANES=90 -GCHIEN_PAR=30 -GSLOTS=3 +vectors=$(BCH_BUILD)/vectors.txt +seed=$(SIM_SEED) +hd_ready_pct=50 +out_ready_pct=35 $(BCH_RTL) $(BCH_TB))
-	$(call sim_total,sim-bch,bch-large bch-small)
+	$(call sim_run,bch-bm,tb_bch_bm,mgz_bch_bm,+vectors=$(BCH_BUILD)/bm_vectors.txt $(BCH_BM_RTL) $(BCH_BM_TB))
+	$(call sim_total,sim-bch,bch-large bch-small bch-bm)
 
 .PHONY: sim-poolout sim-inpath
 
-# the pool bench fails in this simulator from a random start state of the
-# pool (see the known issues), so it starts from the simulator's own state
 sim-poolout:
-	$(call sim_run,poolout-large,tb_poolout,none,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=8 -GSLOTS=6 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
-	$(call sim_run,poolout-small,tb_poolout,none,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=2 -GSLOTS=3 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
+	$(call sim_run,poolout-large,tb_poolout,mgz_pool,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=8 -GSLOTS=6 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
+	$(call sim_run,poolout-small,tb_poolout,mgz_pool,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=2 -GSLOTS=3 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
 	$(call sim_total,sim-poolout,poolout-large poolout-small)
 
 # one run a scenario, each with its reference vectors; a run passes on its

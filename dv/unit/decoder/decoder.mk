@@ -1,11 +1,16 @@
 DECODER_DIR := dv/unit/decoder
 DECODER_OUT := $(BUILD)/decoder
 DECODER_RTL := rtl/common/mgz_pkg.sv \
+  rtl/common/mgz_ram_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/seq/mgz_seq_fetch.sv \
+  rtl/seq/mgz_seq_hazard.sv \
+  rtl/seq/mgz_seq_report.sv \
   rtl/seq/mgz_seq.sv \
   rtl/ldpc/mgz_ldpc_rotate.sv \
   rtl/ldpc/mgz_ldpc_cnu.sv \
+  rtl/ldpc/mgz_ldpc_min_gen.sv \
+  rtl/ldpc/mgz_ldpc_commit.sv \
   rtl/ldpc/mgz_ldpc.sv
 DECODER_CHK := rtl/seq/mgz_seq_chk.sv \
   rtl/ldpc/mgz_ldpc_chk.sv
@@ -13,8 +18,9 @@ DECODER_SRC := $(DECODER_RTL) $(DECODER_CHK) $(DECODER_DIR)/tb_decoder.sv
 DECODER_GEN := $(DECODER_DIR)/gen_vectors.py $(DECODER_DIR)/ref_decoder.py \
   $(wildcard dv/model/mgzmodel/*.py)
 DECODER_SEED ?= 1
+DECODER_JOBS ?= 2
 DECODER_VLT := verilator --binary --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -j $$(nproc) --top-module tb_decoder
+  -Wno-fatal -j $(DECODER_JOBS) --top-module tb_decoder
 
 # throughput runs: every frame back to back, no mid-run reset, and the
 # requirement's limits on the hazard share (at most) and issue share (at least)
