@@ -36,14 +36,11 @@ These top-level tests of ``make test`` fail:
   because both frames share the lane's parity readers and band slots. The run
   is kept out of ``sim-inpath``, which the mutant runs use.
 
-Two reach checks of ``make formal``, which is not part of CI, fail:
+One reach check of ``make formal`` fails:
 
 - ``formal hazard_small_reach``: at 90 lanes the bound of 17 cycles does not
   reach a frame that waits on the previous frame's write, so the hazard
   property is checked there within one frame and across squashes only.
-- ``formal pool_reach``: the bound of 10 cycles never sees a slot freed and
-  granted again, so "no subslot allocated twice" is checked for first grants
-  only.
 
 Surviving mutants
 -----------------
@@ -117,11 +114,53 @@ These do not fail a test today.
 Missed targets
 --------------
 
-- Formal: the decoder-hazard and pool proofs are bounded (depths 16, 17 and
-  10, ``make formal``), not complete; one cycle deeper took more than five
-  minutes and k-induction did not finish. The 12-lane proof of the four-word
+- Formal: the decoder-hazard proofs are bounded (depths 16 and 17) and the
+  pool proofs are bounded (depths 14, 10, 11 and 12, ``make formal``), not
+  complete. For the pool, property-directed reachability did not finish in
+  ten minutes, and the harness sees only the pool's ports, so no inductive
+  invariant of its queues is available. The 12-lane proof of the four-word
   shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
   90 lanes alone.
+- The pool proofs hold flush, pause and bypass off, keep frame fields other
+  than stream, lane, size and a 4-bit index at zero, and leave the stores, the
+  readback window and the first-touch and hard-decision ports idle. The same
+  properties run in simulation with flush on, where a flushed frame may leave
+  without a sign at the pool's ports and is then no longer followed.
+
+- Coverage: 89.3% of lines and 89.4% of branches against 90% (``make
+  coverage``), from the RAM bench, the register bench in the large build and
+  ``mem_qpsk``, ``sat_qpsk`` and ``both_lanes`` on the small top, on the RTL
+  before the last merge. The other unit benches' coverage builds did not
+  finish on the shared machine, so the run is incomplete.
+
+  - ``coverage lines``
+  - ``coverage branches``
+
+- Cover points not hit by that run (``make coverage``). The record, error,
+  reset and interrupt cases are reached by top-level tests that the coverage
+  run does not include, and the pool cases by the pool bench, whose coverage
+  build did not finish:
+
+  - ``coverage cp_bypass.bypass``
+  - ``coverage cp_stop.budget``
+  - ``coverage cp_stop.cap``
+  - ``coverage cp_stop.none``
+  - ``coverage cp_bch.corrected``
+  - ``coverage cp_bch.failed``
+  - ``coverage cp_error.cell_count``
+  - ``coverage cp_error.cell_read``
+  - ``coverage cp_error.code_invalid``
+  - ``coverage cp_error.table_error``
+  - ``coverage c_write_stall``
+  - ``coverage c_read_error``
+  - ``coverage c_write_error``
+  - ``coverage c_reg_refused``
+  - ``coverage c_reg_decerr``
+  - ``coverage c_irq_error``
+  - ``coverage c_core_reset_busy``
+  - ``coverage c_sat_reset_busy``
+  - ``coverage c_decode_behind``
+  - ``coverage c_abort_regrant``
 
 - Clock: the synthesis estimate of the whole large build missed 2,222 ps by
   310 ps on the bit deinterleaver's column-row setup path (``make synth``),
@@ -144,8 +183,9 @@ Missed targets
 Features not built yet
 ----------------------
 
-- ``make coverage``, ``make formal`` and ``make pnr`` are not part of CI, and
-  ``make coverage`` does not exist yet;
+- ``make coverage`` and ``make pnr`` are not part of CI. ``make coverage``
+  needs coverage builds of every unit bench and of the small top on top of
+  CI's own builds, which does not fit the CI time on a 2-core machine.
   ``make pnr``, the equivalence check of routed netlists and the gate-level
   test have not been run.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes

@@ -45,6 +45,43 @@ test stays in the suite and is named in :doc:`known_issues`. ``make
 mutants`` applies the deliberate test bugs of ``dv/mutants/mutants.tsv`` one
 at a time to a copy of the tree and runs the test named for each.
 
+CI runs ``.ci/run``, which installs make and the Python packages, checks that
+every tool it calls is present, and runs ``make lint``, ``make test``, ``make
+elab``, ``make mutants``, ``make formal`` and ``make test-verilator``. The
+last one builds the small build of the top-level testbench under Verilator
+(the coverage build, with its C++ compiled without optimization) and runs
+``mem_qpsk`` on it, so the testbench keeps building and running in Verilator
+as well as in the project's simulator. ``make coverage`` is run outside CI
+(see :doc:`known_issues`).
+
+The times below were taken on a shared 8-core machine whose load average
+stayed between 40 and 75, so each job had a fraction of a core. The CPU time
+is the better guide, and the estimate for an idle 2-core machine divides it by
+the parallelism the job can use.
+
+=============================  =========  ==========  ================  =====
+step                           wall time  CPU time    2-core estimate   CI
+=============================  =========  ==========  ================  =====
+``make lint-tb``               17 min     3.2 min     3 min             no
+top-level tests of the small   20 min     6.1 min     6 min             yes
+build in the simulator (part
+of ``make test``)
+``make formal``, pool proofs   40 min     6 min       6 min             yes
+``make formal`` as a whole     22 min     9.1 min     9 min             yes
+Verilator coverage build of    22 min     6.6 min     4 min             yes
+the small top
+``mem_qpsk`` on that build     25 min     4.2 min     4 min             yes
+``sat_qpsk`` and               7 min      4.5 min     5 min             no
+``both_lanes`` on that build
+=============================  =========  ==========  ================  =====
+
+``make lint``, ``make test`` as a whole, ``make elab``, ``make mutants``,
+``make mutants-equiv`` and the unit-bench part of ``make coverage`` were not
+timed here. Before the top-level tests of the large build joined ``make
+test``, lint, test, elab and the mutants took about 25 minutes on 8 cores.
+The steps timed here add about 20 minutes to CI on two cores. Whether the
+whole of ``.ci/run`` stays within 120 minutes on two cores was not measured.
+
 Mutants
 -------
 
@@ -61,19 +98,155 @@ original in one miter, resets both together, leaves every input free and
 proves with SymbiYosys (``abc pdr``, unbounded) that their outputs agree in
 every cycle, data fields counted only with their valid.
 
+Cover points
+------------
+
+The test plan's cover points are counted by Verilator in the coverage run.
+The record points are bins of a covergroup in the scoreboard, sampled on the
+status words of every record taken from an output ring. The port points are
+cover properties of ``tb_cover`` on the ports of ``mgz_top``, and the pool
+points are cover properties of the pool's order checker.
+
+=======================  ===========================================================
+cover point              case
+=======================  ===========================================================
+``cp_lane``              records of memory frames and of satellite frames
+``cp_size``              records of normal and of short frames
+``cp_bypass``            decoded records and bypass records
+``cp_stop``              each stop reason: converged, cap, budget and none
+``cp_bch``               no BCH correction, corrections, and a BCH failure
+``cp_error``             each frame error code, none included
+``c_lanes_together``     a memory read beat taken while the satellite port takes cells
+``c_write_stall``        output writes held for 2,000 core cycles while the
+                         satellite port keeps sending
+``c_read_error``         an error response on a memory read
+``c_write_error``        an error response on a record write
+``c_reg_refused``        a register write refused with SLVERR
+``c_reg_decerr``         a register access answered with DECERR
+``c_irq_stream``         a stream interrupt raised
+``c_irq_error``          the error interrupt raised
+``c_core_reset_busy``    a core reset while memory reads are outstanding
+``c_sat_reset_busy``     a satellite reset while a cell is presented
+``c_short_grant``        a short frame placed in quarter 1 to 3 of a slot
+``c_decode_behind``      a frame taken by the decoder while another waits behind it
+``c_abort_regrant``      a subslot granted again after its frame was dropped
+``c_pop``                a finished frame taken by the output unit
+``c_free``               a subslot freed after its record was written
+``c_free_regrant``       a subslot freed by the output unit and granted again
+=======================  ===========================================================
+
+Coverage
+--------
+
+``make coverage`` builds every unit bench and the small build of the
+top-level testbench under Verilator with line, branch and user coverage,
+runs the unit benches and the top-level tests ``mem_qpsk``, ``sat_qpsk`` and
+``both_lanes``, merges the data with ``verilator_coverage`` and writes
+``build/coverage/report.txt``. The report gives the lines and branches hit in
+each RTL folder and in total against the target of 90%, every exclusion with
+its reason, every cover point of the table above with its count, and the
+result of each run. Points in the testbench are not counted. Exclusions and
+their reasons are kept in ``dv/coverage/exclusions.txt``, which the report
+reads. A line is hit when any block that contains it ran, and a branch is
+one arm of an ``if`` or a ``case`` item.
+
+The figures below come from the one coverage run made so far, on the RTL
+before the bit deinterleaver, cell input, decoder and RAM-wrapper changes
+merged last. Only the RAM bench, the register bench in the large build and
+the three top-level tests finished in it (``make coverage``, stopped after the
+register bench, and ``make coverage-top``). They are below the target and
+listed in :doc:`known_issues`.
+
+========  ==============  ==============
+folder    lines           branches
+========  ==============  ==============
+bch       311/396 78.5%   113/132 85.6%
+bitdi     865/952 90.9%   299/330 90.6%
+cellin    534/670 79.7%   176/218 80.7%
+common    73/108 67.6%    40/44 90.9%
+demap     165/167 98.8%   67/68 98.5%
+ldpc      285/297 96.0%   85/92 92.4%
+out       218/232 94.0%   70/78 89.7%
+pool      317/337 94.1%   138/158 87.3%
+regs      499/503 99.2%   113/114 99.1%
+seq       353/391 90.3%   120/132 90.9%
+total     3620/4053 89.3% 1221/1366 89.4%
+========  ==============  ==============
+
+The run fails when a bench or a test fails and is not listed in
+:doc:`known_issues`, when a figure is below its target or a cover point is
+not hit and neither is listed there (as ``coverage lines``, ``coverage
+branches`` or ``coverage <point>``), and when the data, the exclusions or the
+cover point table cannot be read.
+
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys at small sizes and prints a line a proof,
-saying whether it is complete or bounded and at which depth. The rotator's
-four-word shift at 12 lanes (a group of 12 values in four words of 3) is
-proved equal to a plain rotation for every shift and quarter, by
+saying whether it is complete or bounded and at which depth. Anything but a
+pass from the solver, a time-out included, fails the run.
+
+The rotator's four-word shift at 12 lanes (a group of 12 values in four words
+of 3) is proved equal to a plain rotation for every shift and quarter, by
 k-induction. The sequencer, in an abstract write-back environment, never
 issues a circulant on a group with a write still in the pipeline, across
 frame switches and squashes, and a group's repeats follow their run without a
-gap (bounded at 16 cycles in the large build and 17 in the small one). The
-pool at two streams and three slots grants no subslot twice, keeps each
-subslot in the state its owner expects and hands frames to the decoder, the
-BCH and the output in order (bounded at 10 cycles). Reach checks show that
-each bound contains the case it is meant for; the two that do not are listed
-in :doc:`known_issues`.
+gap (bounded at 16 cycles in the large build and 17 in the small one).
+
+The pool is proved at two streams and three slots (twelve subslots) with its
+LLR and hard-decision stores replaced by empty shells, since they hold data
+only. The harness drives every input within the rules of the neighbouring
+units: requests and chunks stay put until taken, a stream's frames end in the
+order they were granted, the decoder reports only frames it holds, the BCH
+unit holds at most three frames and answers in order, and the output unit
+pops only a shown head and frees only a frame it popped. Frame fields other
+than stream, lane, size and a 4-bit index are held at zero, and flush, pause
+and bypass stay off. The properties sit in ``mgz_pool_order_chk``, which sees the
+pool's ports only and is also bound to the pool in the pool bench and in the
+top-level testbench:
+
+==================  ==========================================================
+property            statement
+==================  ==========================================================
+``a_alloc_answer``  every accepted slot request is answered in the next cycle
+``a_grant_free``    a granted subslot holds no frame (no subslot is allocated
+                    twice)
+``a_grant_shape``   a normal frame gets quarter 0 of a wholly free slot, a short
+                    frame no quarter of a slot that holds a normal frame
+``a_decode_order``  the decoder gets the frame whose last chunk was written
+                    first, among frames that ended without error
+``a_bch_order``     the BCH unit gets decoded frames in the order the decoder
+                    took them
+``a_out_ready``     the head shown to the output unit is a finished frame
+``a_out_order``     a frame popped by the output unit is the oldest frame of its
+                    stream still held, so nothing is lost, duplicated or passed
+``a_*_frame``       stream, index and size reach the decoder, the BCH unit and
+                    the output unit as they were admitted
+==================  ==========================================================
+
+Each proof is bounded and checks its own group of properties, so the solver
+sees a smaller cone. The ownership proof also drops the rule that a stream's
+frames end in order, which only widens what it covers. The reach check shows
+the step at which each case first occurs, and every bound includes the cases
+its properties name:
+
+=================  =====  ===========================================  ==================
+proof              depth  case it must contain                         first reached
+=================  =====  ===========================================  ==================
+``pool_grant``     14     a subslot freed by the output unit and        step 13
+                          granted again (``c_free_regrant``)
+``pool_decode``    10     a frame taken while another ended frame       step 7
+                          waits (``c_decode_behind``)
+``pool_bch``       11     a frame taken by the BCH unit while another   step 9
+                          is still in the decoder (``c_bch_behind``)
+``pool_out``       12     a frame popped while another frame of its     step 10
+                          stream is still held (``c_pop_behind``)
+``pool_reach``     14     every cover point above, a short frame in a   step 13
+                          quarter, a dropped frame's subslot granted
+                          again, a pop and a free
+=================  =====  ===========================================  ==================
+
+All five pass (``make formal``). The ownership proof takes about three
+minutes of CPU time, the other three bounded proofs one minute or less each,
+and the reach check one and a half.
+

@@ -36,12 +36,16 @@ make lint      # Verilator -Wall and slang on both builds
 make test      # model self-tests, unit benches and top-level tests
 make elab      # synthesis-tool check for latches, loops and undriven nets
 make mutants   # deliberate test bugs of dv/mutants/mutants.tsv, one at a time
+make formal    # SymbiYosys proofs at small sizes
+make coverage  # Verilator line, branch and cover-point coverage of the RTL
+make test-verilator  # one frame test on a Verilator build of the small top
 ```
 
 `make test` is the test command. It ends with one line `N passed, N failed`.
 Tests that fail and are listed in `doc/known_issues.rst` do not fail the run.
 CI runs `.ci/run`, which installs the Python packages (NumPy, galois 0.4.11,
-pytest) and runs lint, test, elab and the mutants.
+pytest) and runs lint, test, elab, the mutants, the proofs and the Verilator
+frame test. `make coverage` runs outside CI (see `doc/verification.rst`).
 
 ## Features
 
