@@ -80,8 +80,8 @@ These do not fail a test today.
   the input rate holds, but those memory frames start a few cycles later.
 - In the small build with both lanes, seven of the eight back-to-back memory
   frames of ``input_rate`` wait for a slot, so the check of the gap between
-  memory frames rests there on ``input_rate_memory``, which stops at its
-  third frame (see the failing tests).
+  memory frames rests there on ``input_rate_memory``, which runs all nine
+  frames and fails on the input holds listed with the failing tests.
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
