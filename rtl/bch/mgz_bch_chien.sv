@@ -25,6 +25,8 @@ module mgz_bch_chien
     gf_t base;
     gf_t power;
     gf_t column;
+    // columns past the field width stay zero
+    columns = '{default: '0};
     base  = gf_alpha_pow(-longint'(offset), M, POLY);
     power = gf_t'(1);
     for (int unsigned k = 1; k <= BCH_T_MAX; k++) begin
