@@ -134,7 +134,10 @@ Missed targets
   (``make synth-<unit>``); the pool and the output unit have since been
   restructured and meet both figures, with 9 and 48 ps and with 35 and 35 ps
   to spare (``make synth-pool``, ``make synth-out``), and the BCH decoder
-  meets them with 66 and 97 ps (``make synth-bch``). No layout has been run.
+  meets them with 66 and 97 ps (``make synth-bch``). The whole small build
+  meets the estimate with 1 ps to spare and misses the ideal-clock figure by
+  239 ps on the sequencer's descriptor fetch into its buffer
+  (``make synth-top-small``). No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
