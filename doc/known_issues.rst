@@ -124,10 +124,10 @@ Missed targets
   shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
   90 lanes alone.
 
-- Clock: the synthesis estimate of the whole large build missed 2,222 ps by
-  310 ps on the bit deinterleaver's column-row setup path (``make synth``),
-  which has since been registered; the whole build has not been synthesized
-  again. The bit deinterleaver alone meets the estimate by 3 ps and misses
+- Clock: the whole large build meets the synthesis estimate of 2,222 ps
+  with 29 ps to spare and misses the ideal-clock figure by 204 ps on the
+  demapper's tag register into its configuration register
+  (``make synth-top``). The bit deinterleaver alone meets the estimate by 3 ps and misses
   the ideal-clock figure by 62 ps on the column-row stall into the input
   stage's next-beat state (``make synth-bitdi``). Seven units missed the
   ideal-clock figure of their netlist when they were last synthesized

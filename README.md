@@ -75,7 +75,7 @@ What is not built or not yet checked is listed in `doc/known_issues.rst`.
 | circulant issue share, 40 back-to-back normal rate-3/4 frames, decoder alone | at least 92% | 99.72% large, 99.85% small | `make test-decoder-issue` |
 | hazard stalls, every team code, decoder alone | at most 8% | at most 0.67% large, 0.49% small | `make test-decoder-hazard` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack of the large build, synthesis estimate at the slow corner | 0 ps at 2,222 ps | -310 ps | `make synth` |
+| worst setup slack of the large build, synthesis estimate at the slow corner | 0 ps at 2,222 ps | 29 ps | `make synth-top` |
 
 The throughput figures come from the decoder bench with an ideal pool, so a
 top-level run can only be lower; the top-level throughput test is not run yet.
