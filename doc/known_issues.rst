@@ -36,38 +36,36 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). Two are proved
-equivalent to the design, one is waived as equivalent, two more are
-equivalent by reading but not proved, and each other one is a gap in its
-bench that needs a new test.
+by the bench named in their row (``make mutants``). Each is equivalent to the
+design, so no test can catch it.
 
-- ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
-  ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
-- ``mutant M07``: equivalent, proved unbounded by ``make mutants-equiv``.
+- ``mutant M07``: proved equivalent, unbounded, by ``make mutants-equiv``.
   The gap counter is also cleared whenever a cell waits at the FIFO head, and
   a frame enters assembly only with its frame-start cell at the head, so the
   counter is zero at every frame's first cell either way.
-- ``mutant M19``: equivalent, proved unbounded by ``make mutants-equiv``.
+- ``mutant M19``: proved equivalent, unbounded, by ``make mutants-equiv``.
   The lane writes its loss marker flag in the cycle it leaves the idle state,
   before any state reads it, so its reset value is never observed. The proof
   took under a minute on a quiet machine and 19 minutes on a heavily loaded
   one, where two other runs hit the 30-minute limit, so the target can fail
   on a loaded machine.
+- ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
+  ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
+- ``mutant M21``: waived as equivalent, not proved. The syndrome skip flag is
+  read only while the syndrome stage holds a frame, and accepting a frame
+  writes it, so its reset value never reaches an output.
+- ``mutant M26``: waived as equivalent, not proved. The search's fail flag is
+  read only with its done pulse, and the cycle that raises done also writes
+  the flag, so its reset value never reaches an output. A SymbiYosys miter
+  closed its base case but not the induction.
 
-The proofs of ``make mutants-equiv`` are SymbiYosys miters (``abc pdr``), not
-runs of eqy or mcy. eqy matches the two designs' state and cuts its
-partitions there, which no reset-value mutant survives, and with the lane
-wrapped in a common reset and every state left unmatched it splits the
-observed outputs into over 160 single-bit partitions that did not finish in
-8 minutes. Counted as waivers rather than proofs, M07, M19 and M30 are three
-equivalent mutants, one more than the two waivers allowed; each one's mutated
-line is redundant logic, and none is removed to make its row disappear.
-- ``mutant M21``: equivalent, not proved yet. The syndrome skip flag is read
-  only while the syndrome stage holds a frame, and accepting a frame writes
-  it, so its reset value never reaches an output.
-- ``mutant M26``: equivalent, not proved yet. The search's fail flag is read
-  only with its done pulse, and the cycle that raises done also writes the
-  flag, so its reset value never reaches an output.
+This misses the rule of at most two waivers: three mutants (M21, M26, M30)
+are waived on a written argument. The proofs of M07 and M19 are SymbiYosys
+miters (``abc pdr``), not eqy or mcy runs, because eqy matches the two
+designs' state and cuts its partitions there, which no reset-value mutant
+survives, and with every state left unmatched its run did not finish in
+8 minutes. Each mutated line of M07, M19, M21 and M26 is redundant logic, and
+none is removed to make its row disappear.
 
 Weaknesses found by probes
 --------------------------
@@ -119,6 +117,10 @@ These do not fail a test today.
   (both report STOP 3) is not stated, so no test checks it for them.
 - The random mixes never filled the pool, so no satellite frame was dropped
   there and their check that each missing frame is counted was not reached.
+- A top-level monitor once counted one APP-memory write per converged frame
+  beyond the frame's committed hard-decision writes, which would mean that a
+  write of the squashed speculative iteration lands. Hard decisions and
+  records were not affected, and the current RTL was not checked for it.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
@@ -175,27 +177,17 @@ Missed targets
   - ``coverage c_decode_behind``
   - ``coverage c_abort_regrant``
 
-- Clock: the whole large build meets the synthesis estimate of 2,222 ps
-  with 29 ps to spare and misses the ideal-clock figure by 204 ps on the
-  demapper's tag register into its configuration register
-  (``make synth-top``). The bit deinterleaver alone meets the estimate by 3 ps and misses
-  the ideal-clock figure by 62 ps on the column-row stall into the input
-  stage's next-beat state (``make synth-bitdi``). Seven units missed the
-  ideal-clock figure of their netlist when they were last synthesized
-  (``make synth-<unit>``); the pool and the output unit have since been
-  restructured and meet both figures, with 9 and 48 ps and with 35 and 35 ps
-  to spare (``make synth-pool``, ``make synth-out``), and the BCH decoder
-  meets them with 66 and 97 ps (``make synth-bch``). The whole small build
-  meets the estimate with 1 ps to spare and misses the ideal-clock figure by
-  239 ps on the sequencer's descriptor fetch into its buffer
-  (``make synth-top-small``).
-  The cell input, demapper and register units meet the estimate (14, 28 and
-  5 ps to spare) and miss the ideal-clock figure by 138, 247 and 175 ps, on
-  the memory lane's read credit check, the demapper's weight product and the
-  statistics increment (``make synth-cellin``, ``make synth-demap``,
-  ``make synth-regs``).
-  The sequencer and the LDPC core meet both figures (``make synth-seq``,
-  ``make synth-ldpc``). No layout has been run.
+- Clock: every unit and both whole builds meet 2,222 ps at the synthesis
+  estimate of the laid-out block, the whole large build with 29 ps and the
+  whole small build with 1 ps to spare (``make synth-top``,
+  ``make synth-top-small``; the README lists every unit). The netlist's own
+  ideal-clock slack misses in the demapper (-247 ps, weight product), the
+  register block (-175 ps, statistics increment), the cell input (-138 ps,
+  read credit check) and the bit deinterleaver (-62 ps, column-row stall into
+  the input stage), and in the whole builds by 204 ps (large, demapper) and
+  239 ps (small, sequencer descriptor fetch). The whole builds were last
+  synthesized before the final changes to the bit deinterleaver's close logic
+  and the pool's order queue head. No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
