@@ -3,9 +3,11 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added cases
-R-15 to R-18. The bit deinterleaver's move of its parity tiles and boundary
-store into RAM was reviewed the same way and added R-19 to R-21. Each row gives the case that failed on the plan, its severity,
-the fix now in the specification, and the test or run that covers it. A
+R-15 to R-18. The changed plan for the bit deinterleaver, which moves its
+parity tiles and boundary store into RAM, was reviewed against the
+requirements by working concrete cases through it, which added R-19 to R-21.
+Each row gives the case that failed on the plan, its severity, the fix now in
+the specification, and the test or run that covers it. A
 covering test marked *planned* does not exist yet and is listed in
 :doc:`known_issues`.
 
