@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added cases
 R-15 to R-18. The changed plan for the bit deinterleaver, which moves its
 parity tiles and boundary store into RAM, was reviewed against the
-requirements by working concrete cases through it, which added R-19 to R-21.
+requirements by working concrete cases through it, which added R-19 to R-21,
+and again by a reviewer who had only the requirements and the changed plan,
+which added R-22 to R-25.
 Each row gives the case that failed on the plan, its severity, the fix now in
 the specification, and the test or run that covers it. A
 covering test marked *planned* does not exist yet and is listed in
@@ -215,3 +217,44 @@ covering test marked *planned* does not exist yet and is listed in
      - Only columns with ``12k + w < Q`` are sent.
      - ``test-inpath`` runs with ``Q`` of 5, 9, 12, 18, 20 and 25 and the
        bench's check that every chunk address is expected
+   * - R-22
+     - Sequential parity reordering with more LLRs a cell than parity groups
+       (short rate 8/9, ``Q = 5``, 12 bits a cell): the beat holding parity
+       indices 24 to 35 completes word 0 of lanes 4, 5 and 6, two of them in
+       bank 0 in one cycle, and the writer fills a band in 10 cycles that the
+       reader needs 12 for.
+     - data corruption
+     - Such a table set ends with a table error (``BITS <= Q``,
+       :doc:`interface`), which the bit deinterleaver checks at the header.
+     - ``test-inpath`` and ``sim-inpath`` scenario ``table_refused`` (short
+       ``Q = 4`` at 4096-QAM, then a served frame on the lane)
+   * - R-23
+     - A column-row parity column with a twist (4 columns, rate 3/4, twist 2
+       on column 3) writes the end of its last lane first, so word 3 of lane
+       359 is written early and overwritten at row 14,041, and its head is
+       never completed.
+     - data corruption
+     - A parity column must start at row 0 (no twist), else the frame ends
+       with a table error (:doc:`interface`).
+     - ``test-inpath`` and ``sim-inpath`` scenario ``table_refused`` (the
+       case above, then the same table set without the twist)
+   * - R-24
+     - Read as written, the guard that holds a beat writing band ``c + 2``
+       until band ``c`` is read also holds the second stream's first word of
+       band 4 in an 8PSK 3/5 normal frame, whose held band 2 is read only at
+       the close, so the input would stop for good.
+     - hang
+     - The guard compares bands of the same stream and half of the row store
+       only; the held band is kept apart and covered by the rule of R-19.
+     - ``test-top modes_s2_tiles``, ``modes_alternate`` and ``input_rate``
+       (8PSK 3/5 normal frames with a held band, both builds)
+   * - R-25
+     - A column-row frame whose parity column starts at row 0 (8PSK 3/5 and
+       2/3, 16APSK 2/3 and 3/4, 32APSK 3/4 and 4/5) right behind a frame whose
+       last parity bands are still read holds the input about 140 to 150
+       cycles, against one cell a cycle.
+     - requirement missed
+     - Not fixed. A parity word FIFO of 16 words of 72 bits for each stream
+       (about 4,600 flops for both lanes) would cover the tail.
+     - ``test-inpath colrow_back_to_back-38`` and ``test-top
+       input_rate_memory`` (both fail, see :doc:`known_issues`)

@@ -41,6 +41,7 @@ INPATH_RUNS := \
   apsk:7:+no_stall=1 \
   apsk:8:+ready=70+hold=4000+gap=30 \
   table_error:9:+ready=80+hold=5000 \
+  table_refused:40:+ready=80+hold=5000 \
   column_row:10:+no_stall=1 \
   column_row:11:+ready=60+hold=3000+gap=10 \
   column_row_parity:12:+no_stall=1 \

@@ -423,6 +423,13 @@ def scenario(name, rng):
         f.append(Frame(rng, 1, 2, "qpsk", 1, 40, True, abort_at=100))
         f.append(Frame(rng, 0, 3, "32apsk", 1, 41, True))
         f.append(Frame(rng, 1, 4, "qpsk", 1, 25, True))
+    elif name == "table_refused":
+        # parity reordering with fewer parity groups than bits a cell, and a
+        # twisted parity column, each followed by a served frame on its lane
+        f.append(Frame(rng, 0, 5, "qam4096", 1, 41, True))
+        f.append(Frame(rng, 0, 9, "qpsk", 1, 20, True))
+        f.append(Frame(rng, 1, 6, "qam16", 0, 135, True, mode=1, columns=4, twists=[0, 0, 0, 2]))
+        f.append(Frame(rng, 1, 10, "qam16", 0, 135, True, mode=1, columns=4))
     else:
         raise ValueError(name)
     return f
