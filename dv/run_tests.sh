@@ -18,7 +18,7 @@ for suite in "$@"; do
   if [ -z "$line" ]; then
     echo "FAIL $suite: no result line (exit $rc), see $log"
     failed=$((failed + 1))
-    if ! grep -qF -- "- ``$suite``" "$known" 2>/dev/null; then unexpected=$((unexpected + 1)); fi
+    if ! grep -qF -- "- \`\`$suite\`\`" "$known" 2>/dev/null; then unexpected=$((unexpected + 1)); fi
     continue
   fi
   p=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/' <<<"$line")
@@ -29,7 +29,7 @@ for suite in "$@"; do
   if [ "$f" -gt 0 ] || [ "$rc" -ne 0 ]; then
     # a failing test is accepted only if the known-issues list names it
     while read -r name; do
-      if ! grep -qF -- "- ``$suite $name``" "$known" 2>/dev/null; then
+      if ! grep -qF -- "- \`\`$suite $name\`\`" "$known" 2>/dev/null; then
         echo "  unexpected failure: $suite $name"
         unexpected=$((unexpected + 1))
       else
