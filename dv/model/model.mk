@@ -15,7 +15,7 @@ model-slow:
 
 MODEL_SOURCES := $(wildcard $(MODEL_DIR)/mgzmodel/*.py)
 MODEL_JOBS ?= $(shell nproc)
-MODEL_VECTOR_STAMP = $(MODEL_BUILD)/vectors/.complete
+MODEL_VECTOR_STAMP := $(MODEL_BUILD)/vectors/.complete
 # cases a process, so that MODEL_JOBS processes share the list
 model_batch = $(shell echo $$(( ($(words $(MODEL_CASES)) + $(MODEL_JOBS) - 1) / $(MODEL_JOBS) )))
 
@@ -29,7 +29,7 @@ model-vectors:
 	@touch $(MODEL_VECTOR_STAMP)
 
 # made again only when a case or the model changed
-$(MODEL_BUILD)/vectors/.complete: $(MODEL_CASES) $(MODEL_SOURCES)
+$(MODEL_VECTOR_STAMP): $(MODEL_CASES) $(MODEL_SOURCES)
 	@$(MAKE) --no-print-directory model-vectors
 
 model-codes:
