@@ -78,6 +78,7 @@ module mgz_cellin_mem_cells
   logic [BURST_W:0] burst_beats;
   logic [BURST_W:0] burst_beats_q;
   logic burst_known_q;
+  logic burst_room_q;
   logic issue;
   logic beat_arrives;
   logic buffer_push;
@@ -109,19 +110,23 @@ module mgz_cellin_mem_cells
       : (BURST_W + 1)'(issue_left_q);
   assign burst_beats = burst_beats_q;
 
+  // the read credit is checked a cycle ahead as well, against the beats
+  // stored and in flight then; while the size is known no read was issued in
+  // that cycle, and beats only leave, so the check errs on the safe side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_beats_q <= '0;
       burst_known_q <= 1'b0;
+      burst_room_q  <= 1'b0;
     end else begin
       burst_beats_q <= burst_size;
       burst_known_q <= !(frame_start || issue || read_error_q);
+      burst_room_q  <= (BUFFER_W + 2)'(buffer_stored) + (BUFFER_W + 2)'(outstanding_q)
+          + (BUFFER_W + 2)'(burst_size) <= (BUFFER_W + 2)'(BUFFER_BEATS);
     end
   end
 
-  assign cells_ar_req = burst_known_q && (issue_left_q != '0) && !read_error_q
-      && ((BUFFER_W + 2)'(buffer_stored) + (BUFFER_W + 2)'(outstanding_q)
-          + (BUFFER_W + 2)'(burst_beats) <= (BUFFER_W + 2)'(BUFFER_BEATS));
+  assign cells_ar_req = burst_known_q && (issue_left_q != '0) && !read_error_q && burst_room_q;
   assign cells_ar_addr = issue_addr_q;
   assign cells_ar_len = 8'(burst_beats - (BURST_W + 1)'(1));
   assign issue = cells_ar_req && ar_cells_grant;

@@ -51,6 +51,7 @@ module mgz_cellin_mem_ring
   typedef enum logic [2:0] {
     RING_SELECT,
     RING_ADDRESS,
+    RING_OFFSET,
     RING_ISSUE,
     RING_DATA,
     RING_ADMIT,
@@ -69,6 +70,8 @@ module mgz_cellin_mem_ring
   logic abandon_q;
   logic [AXI_ADDR_W-1:0] cell_addr_q;
   logic [AXI_ADDR_W-1:0] desc_addr_q;
+  logic [AXI_ADDR_W-1:0] desc_base_q;
+  logic [INDEX_W-1:0] desc_index_q;
   mgz_cellin_mem_req_t request_q;
 
   logic [STREAMS-1:0] eligible;
@@ -117,14 +120,19 @@ module mgz_cellin_mem_ring
   assign rd_next = (rd_index_q[select] + INDEX_W'(1) == cfg.desc_ring_size)
       ? '0 : rd_index_q[select] + INDEX_W'(1);
 
-  // descriptor address, registered before the read is issued
+  // descriptor address: the ring base and read index are registered first and
+  // added in the next cycle, before the read is issued
   assign ring_ar_req = (state_q == RING_ISSUE);
   assign ring_ar_addr = desc_addr_q;
 
   always_ff @(posedge clk) begin
     if (state_q == RING_ADDRESS) begin
-      desc_addr_q <= cfg.desc_ring_base + {
-        {(AXI_ADDR_W - INDEX_W - DESC_BYTES_W) {1'b0}}, rd_index_q[select], {DESC_BYTES_W{1'b0}}
+      desc_base_q  <= cfg.desc_ring_base;
+      desc_index_q <= rd_index_q[select];
+    end
+    if (state_q == RING_OFFSET) begin
+      desc_addr_q <= desc_base_q + {
+        {(AXI_ADDR_W - INDEX_W - DESC_BYTES_W) {1'b0}}, desc_index_q, {DESC_BYTES_W{1'b0}}
       };
     end
   end
@@ -157,7 +165,8 @@ module mgz_cellin_mem_ring
             state_q  <= RING_ADDRESS;
           end
         end
-        RING_ADDRESS: state_q <= RING_ISSUE;
+        RING_ADDRESS: state_q <= RING_OFFSET;
+        RING_OFFSET:  state_q <= RING_ISSUE;
         RING_ISSUE: begin
           if (ar_ring_grant) begin
             state_q <= RING_DATA;

@@ -67,6 +67,7 @@ module mgz_cellin_sat_lane
   mgz_drop_e cause_q;
   logic discard_after_q;
   logic [23:0] gap_q;
+  logic [23:0] gap_timeout_q;
 
   mgz_cellin_sat_entry_t head;
   logic head_start;
@@ -86,9 +87,17 @@ module mgz_cellin_sat_lane
   // stands for 2**INDEX_W
   assign last_drop = (drops_left_q == INDEX_W'(1));
 
-  // gap timeout, counted while a frame waits for its next cell
-  assign gap_expired = (regs_all_global_cfg.sat_gap_timeout != '0)
-      && (gap_q >= regs_all_global_cfg.sat_gap_timeout);
+  // gap timeout, counted while a frame waits for its next cell; the limit is
+  // registered here, so a new value applies a cycle after the register write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_timeout_q <= '0;
+    end else begin
+      gap_timeout_q <= regs_all_global_cfg.sat_gap_timeout;
+    end
+  end
+
+  assign gap_expired = (gap_timeout_q != '0) && (gap_q >= gap_timeout_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

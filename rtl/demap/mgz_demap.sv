@@ -23,8 +23,14 @@ module mgz_demap
   localparam int unsigned SHIFT_CFG_W = 6;
   localparam int unsigned POINT_CNT_W = 6;
   localparam int unsigned WEIGHT_W = NOISE_W;
+  localparam int unsigned WEIGHT_PARTS = 4;
+  localparam int unsigned DIGIT_W = WEIGHT_W / WEIGHT_PARTS;
+  localparam int unsigned MAG_LOW_W = 14;
+  localparam int unsigned MAG_HIGH_W = MAG_W - MAG_LOW_W;
+  localparam int unsigned PART_LOW_W = MAG_LOW_W + DIGIT_W;
+  localparam int unsigned PART_HIGH_W = MAG_HIGH_W + DIGIT_W;
   localparam int unsigned HALF_W = WEIGHT_W / 2;
-  localparam int unsigned PART_W = MAG_W + HALF_W;
+  localparam int unsigned PAIR_W = MAG_W + HALF_W;
   localparam int unsigned PROD_W = MAG_W + WEIGHT_W;
   localparam int unsigned SCALED_W = PROD_W + 1;
   localparam int unsigned TREE_LEVELS = $clog2(MAX_POINTS);
@@ -42,7 +48,8 @@ module mgz_demap
   localparam int unsigned ST_RAW = ST_ROOT + 1;
   localparam int unsigned ST_MAG = ST_RAW + 1;
   localparam int unsigned ST_PART = ST_MAG + 1;
-  localparam int unsigned ST_PROD = ST_PART + 1;
+  localparam int unsigned ST_PAIR = ST_PART + 1;
+  localparam int unsigned ST_PROD = ST_PAIR + 1;
   localparam int unsigned ST_SHIFT = ST_PROD + 1;
   localparam int unsigned ST_OUT = ST_SHIFT + 1;
   localparam int unsigned STAGES = ST_OUT + 1;
@@ -68,7 +75,6 @@ module mgz_demap
     logic qam;
     logic [BPC_W-1:0] bits;
     logic [SHIFT_CFG_W-1:0] shift;
-    logic [WEIGHT_W-1:0] weight;
   } cell_cfg_t;
 
   logic [STAGES-1:0] valid_q;
@@ -188,10 +194,9 @@ module mgz_demap
   logic signed [DIFF_W-1:0] diff_q_s1[MAX_POINTS];
   logic [MAX_POINTS-1:0] member_s1[TREES];
   logic [MAX_POINTS-1:0] member_s2[TREES];
-  logic [WEIGHT_W-1:0] weight_s0;
+  logic [CSI_W-1:0] csi_s1;
+  logic [NOISE_W-1:0] noise_s1;
   logic [BPC_W-1:0] qam_half_s0;
-
-  assign weight_s0 = WEIGHT_W'(((CSI_W + NOISE_W)'(cell_s0.csi) * (CSI_W + NOISE_W)'(lane_noise_q[lane_s0])) >> CSI_W);
   assign qam_half_s0 = {1'b0, lane_bits_q[lane_s0][BPC_W-1:1]};
 
   always_ff @(posedge clk) begin
@@ -211,7 +216,25 @@ module mgz_demap
       cfg_q[ST_DIFF].qam <= lane_class_q[lane_s0] == CLASS_QAM;
       cfg_q[ST_DIFF].bits <= lane_bits_q[lane_s0];
       cfg_q[ST_DIFF].shift <= lane_shift_q[lane_s0];
-      cfg_q[ST_DIFF].weight <= weight_s0;
+      csi_s1 <= cell_s0.csi;
+      noise_s1 <= lane_noise_q[lane_s0];
+    end
+  end
+
+  // channel-state weight, a stage after the lane's noise scale is read
+  logic [WEIGHT_W-1:0] weight_q[ST_DIST:ST_MAG];
+
+  always_ff @(posedge clk) begin
+    if (valid_q[ST_DIFF]) begin
+      weight_q[ST_DIST] <= WEIGHT_W'(((CSI_W + NOISE_W)'(csi_s1) * (CSI_W + NOISE_W)'(noise_s1)) >> CSI_W);
+    end
+  end
+
+  for (genvar s = ST_DIST + 1; s <= ST_MAG; s++) begin : g_weight
+    always_ff @(posedge clk) begin
+      if (valid_q[s-1]) begin
+        weight_q[s] <= weight_q[s-1];
+      end
     end
   end
 
@@ -337,16 +360,24 @@ module mgz_demap
     end
   end
 
-  // weighting, split in two partial products
-  logic [PART_W-1:0] part_low_s10[MAX_BITS_PER_CELL];
-  logic [PART_W-1:0] part_high_s10[MAX_BITS_PER_CELL];
-  logic [PROD_W-1:0] prod_s11[MAX_BITS_PER_CELL];
+  // weighting: each half of the magnitude times each digit of the weight,
+  // which keeps every carry chain short where the weight fans out to all
+  // the bits, then the parts summed in pairs of digits and in whole
+  logic [PART_LOW_W-1:0] part_low_s10[MAX_BITS_PER_CELL][WEIGHT_PARTS];
+  logic [PART_HIGH_W-1:0] part_high_s10[MAX_BITS_PER_CELL][WEIGHT_PARTS];
+  logic [PAIR_W-1:0] pair_low_s11[MAX_BITS_PER_CELL];
+  logic [PAIR_W-1:0] pair_high_s11[MAX_BITS_PER_CELL];
+  logic [PROD_W-1:0] prod_s12[MAX_BITS_PER_CELL];
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_MAG]) begin
       for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        part_low_s10[k]  <= PART_W'(mag_s9[k]) * PART_W'(cfg_q[ST_MAG].weight[HALF_W-1:0]);
-        part_high_s10[k] <= PART_W'(mag_s9[k]) * PART_W'(cfg_q[ST_MAG].weight[WEIGHT_W-1:HALF_W]);
+        for (int d = 0; d < WEIGHT_PARTS; d++) begin
+          part_low_s10[k][d] <= PART_LOW_W'(mag_s9[k][MAG_LOW_W-1:0])
+              * PART_LOW_W'(weight_q[ST_MAG][DIGIT_W*d+:DIGIT_W]);
+          part_high_s10[k][d] <= PART_HIGH_W'(mag_s9[k][MAG_W-1:MAG_LOW_W])
+              * PART_HIGH_W'(weight_q[ST_MAG][DIGIT_W*d+:DIGIT_W]);
+        end
       end
     end
   end
@@ -354,38 +385,49 @@ module mgz_demap
   always_ff @(posedge clk) begin
     if (valid_q[ST_PART]) begin
       for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        prod_s11[k] <= PROD_W'(part_low_s10[k]) + (PROD_W'(part_high_s10[k]) << HALF_W);
+        pair_low_s11[k] <= pair_sum(part_low_s10[k][0], part_high_s10[k][0],
+                                    part_low_s10[k][1], part_high_s10[k][1]);
+        pair_high_s11[k] <= pair_sum(part_low_s10[k][2], part_high_s10[k][2],
+                                     part_low_s10[k][3], part_high_s10[k][3]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[ST_PAIR]) begin
+      for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
+        prod_s12[k] <= PROD_W'(pair_low_s11[k]) + (PROD_W'(pair_high_s11[k]) << HALF_W);
       end
     end
   end
 
   // rounding: t = 2 * mag >> S, then r = (t + 1) >> 1, and t >= 63 saturates
-  logic [LLR_W-1:0] half_s12[MAX_BITS_PER_CELL];
-  logic [MAX_BITS_PER_CELL-1:0] saturate_s12;
-  logic [SCALED_W-1:0] scaled_s11[MAX_BITS_PER_CELL];
+  logic [LLR_W-1:0] half_s13[MAX_BITS_PER_CELL];
+  logic [MAX_BITS_PER_CELL-1:0] saturate_s13;
+  logic [SCALED_W-1:0] scaled_s12[MAX_BITS_PER_CELL];
 
   always_comb begin
     for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-      scaled_s11[k] = {prod_s11[k], 1'b0} >> cfg_q[ST_PROD].shift;
+      scaled_s12[k] = {prod_s12[k], 1'b0} >> cfg_q[ST_PROD].shift;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_PROD]) begin
       for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        half_s12[k] <= scaled_s11[k][LLR_W-1:0];
-        saturate_s12[k] <= (scaled_s11[k][SCALED_W-1:LLR_W] != '0) || (&scaled_s11[k][LLR_W-1:0]);
+        half_s13[k] <= scaled_s12[k][LLR_W-1:0];
+        saturate_s13[k] <= (scaled_s12[k][SCALED_W-1:LLR_W] != '0) || (&scaled_s12[k][LLR_W-1:0]);
       end
     end
   end
 
   // final llrs
-  logic [LBEAT_PAYLOAD_W-1:0] llrs_s13;
-  logic [LLR_W-1:0] rounded_s12[MAX_BITS_PER_CELL];
+  logic [LBEAT_PAYLOAD_W-1:0] llrs_s14;
+  logic [LLR_W-1:0] rounded_s13[MAX_BITS_PER_CELL];
 
   always_comb begin
     for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-      rounded_s12[k] = saturate_s12[k] ? LLR_W'(LLR_MAX) : LLR_W'((7'(half_s12[k]) + 7'd1) >> 1);
+      rounded_s13[k] = saturate_s13[k] ? LLR_W'(LLR_MAX) : LLR_W'((7'(half_s13[k]) + 7'd1) >> 1);
     end
   end
 
@@ -393,9 +435,9 @@ module mgz_demap
     if (valid_q[ST_SHIFT]) begin
       for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
         if (BPC_W'(k) < cfg_q[ST_SHIFT].bits) begin
-          llrs_s13[LLR_W*k+:LLR_W] <= negative_q[ST_SHIFT][k] ? -rounded_s12[k] : rounded_s12[k];
+          llrs_s14[LLR_W*k+:LLR_W] <= negative_q[ST_SHIFT][k] ? -rounded_s13[k] : rounded_s13[k];
         end else begin
-          llrs_s13[LLR_W*k+:LLR_W] <= '0;
+          llrs_s14[LLR_W*k+:LLR_W] <= '0;
         end
       end
     end
@@ -411,7 +453,7 @@ module mgz_demap
       BEAT_TBL: queue_push_beat.kind = LBEAT_TBL;
       BEAT_CELL: begin
         queue_push_beat.kind = LBEAT_LLRS;
-        queue_push_beat.payload = llrs_s13;
+        queue_push_beat.payload = llrs_s14;
       end
       default:  queue_push_beat.kind = LBEAT_ABORT;
     endcase
@@ -447,6 +489,15 @@ module mgz_demap
     logic signed [SQUARE_W-1:0] wide;
     wide = SQUARE_W'(value) * SQUARE_W'(value);
     return DIST_W'(wide);
+  endfunction
+
+  // two neighbouring weight digits, each times both magnitude halves
+  function automatic logic [PAIR_W-1:0] pair_sum(logic [PART_LOW_W-1:0] low_even,
+                                                 logic [PART_HIGH_W-1:0] high_even,
+                                                 logic [PART_LOW_W-1:0] low_odd,
+                                                 logic [PART_HIGH_W-1:0] high_odd);
+    return PAIR_W'(low_even) + (PAIR_W'(high_even) << MAG_LOW_W) + (PAIR_W'(low_odd) << DIGIT_W)
+        + (PAIR_W'(high_odd) << (MAG_LOW_W + DIGIT_W));
   endfunction
 
   function automatic logic [DIST_W-1:0] smaller(logic [DIST_W-1:0] a, logic [DIST_W-1:0] b);

@@ -115,7 +115,9 @@ module mgz_regs
   logic [31:0] global_rdata;
   logic [31:0] global_rdata_q;
 
-  mgz_stat_evt_t [EVT_SOURCES-1:0] unit_evt_q;
+  mgz_stat_evt_t [EVT_SOURCES-1:0] unit_evt;
+  mgz_stat_hit_t [EVT_SOURCES-1:0] unit_hit;
+  mgz_stat_hit_t [EVT_SOURCES-1:0] unit_hit_q;
   logic [STREAMS-1:0][31:0] stream_rdata;
   logic [STREAMS-1:0] stream_irq;
 
@@ -322,12 +324,26 @@ module mgz_regs
   assign regs_pool_rb_req = rb_select_q;
   assign irq_error = irq_error_q;
 
-  // statistics events from every unit, registered once
+  // statistics events from every unit, decoded to counters and registered once
+  assign unit_evt = {out_regs_evt, bch_regs_evt, seq_regs_evt, cellin_regs_evt};
+
+  always_comb begin
+    for (int unsigned src = 0; src < EVT_SOURCES; src++) begin
+      unit_hit[src].valid  = unit_evt[src].valid;
+      unit_hit[src].stream = unit_evt[src].stream;
+      unit_hit[src].amount = unit_evt[src].amount;
+      for (int unsigned c = 0; c < STAT_COUNTERS; c++) begin
+        unit_hit[src].counter[c] = (unit_evt[src].kind == counter_kind(c))
+            && ((c < 8) || (32'(unit_evt[src].cause) == c - 8));
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unit_evt_q <= '0;
+      unit_hit_q <= '0;
     end else begin
-      unit_evt_q <= {out_regs_evt, bch_regs_evt, seq_regs_evt, cellin_regs_evt};
+      unit_hit_q <= unit_hit;
     end
   end
 
@@ -352,7 +368,7 @@ module mgz_regs
         .unit_regs_busy(cellin_regs_stream_busy[s] || pool_regs_stream_busy[s]),
         .out_regs_wr_index(out_regs_wr_index[s]),
         .out_regs_complete(out_regs_complete[s]),
-        .unit_regs_evt(unit_evt_q),
+        .unit_regs_hit(unit_hit_q),
         .stream_irq(stream_irq[s])
     );
   end

@@ -45,12 +45,19 @@ module mgz_regs_bank
   logic [CODE_BANKS-1:0] code_release;
   logic [TABLE_BANKS-1:0] table_admit;
   logic [TABLE_BANKS-1:0] table_release;
-  logic [CODE_BANKS-1:0] code_in_use;
-  logic [TABLE_BANKS-1:0] table_in_use;
+  logic [CODE_BANKS-1:0] code_held;
+  logic [TABLE_BANKS-1:0] table_held;
+  logic [CODE_BANKS-1:0] desc_guarded;
+  logic [BANK_W-1:0] code_admit_bank;
+  logic [BANK_W-1:0] table_admit_bank;
   logic [CODE_BANKS-1:0] range_hit;
   logic [CODE_BANKS-1:0] range_hit_q;
   logic [31:0] rdata;
   logic [31:0] rdata_q;
+  logic hdr_write_q;
+  logic [BANK_W-1:0] hdr_bank_q;
+  logic [2:0] hdr_word_q;
+  logic [31:0] hdr_wdata_q;
 
   logic [BANK_W-1:0] hdr_bank;
   logic [2:0] hdr_word;
@@ -70,30 +77,48 @@ module mgz_regs_bank
   assign commit_slot = axil_regs_wdata[CODE_W-1:0];
   assign commit_set = axil_regs_wdata[TSET_W-1:0];
 
-  // code-slot headers
+  // code-slot headers; the accepted write is registered and lands a cycle
+  // later, in the cycle its response is sent, because the refusal check and
+  // the write enables of all banks do not fit in one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_write_q <= 1'b0;
+      hdr_bank_q  <= '0;
+      hdr_word_q  <= '0;
+      hdr_wdata_q <= '0;
+    end else begin
+      hdr_write_q <= regs_bank_hdr_write;
+      if (regs_bank_hdr_write) begin
+        hdr_bank_q  <= hdr_bank;
+        hdr_word_q  <= hdr_word;
+        hdr_wdata_q <= axil_regs_wdata;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_q <= '0;
-    end else if (regs_bank_hdr_write) begin
-      case (hdr_word)
+    end else if (hdr_write_q) begin
+      case (hdr_word_q)
         3'd0: begin
-          hdr_q[hdr_bank].valid <= axil_regs_wdata[0];
-          hdr_q[hdr_bank].is_short <= axil_regs_wdata[1];
-          hdr_q[hdr_bank].ms_mode <= mgz_minsum_e'(axil_regs_wdata[2]);
-          hdr_q[hdr_bank].ms_param <= axil_regs_wdata[7:4];
-          hdr_q[hdr_bank].t <= axil_regs_wdata[11:8];
+          hdr_q[hdr_bank_q].valid <= hdr_wdata_q[0];
+          hdr_q[hdr_bank_q].is_short <= hdr_wdata_q[1];
+          hdr_q[hdr_bank_q].ms_mode <= mgz_minsum_e'(hdr_wdata_q[2]);
+          hdr_q[hdr_bank_q].ms_param <= hdr_wdata_q[7:4];
+          hdr_q[hdr_bank_q].t <= hdr_wdata_q[11:8];
         end
         3'd1: begin
-          hdr_q[hdr_bank].desc_base  <= axil_regs_wdata[13:0];
-          hdr_q[hdr_bank].desc_count <= axil_regs_wdata[30:16];
+          hdr_q[hdr_bank_q].desc_base  <= hdr_wdata_q[13:0];
+          hdr_q[hdr_bank_q].desc_count <= hdr_wdata_q[30:16];
         end
         3'd2: begin
-          hdr_q[hdr_bank].layers   <= axil_regs_wdata[7:0];
-          hdr_q[hdr_bank].k_groups <= axil_regs_wdata[15:8];
+          hdr_q[hdr_bank_q].layers   <= hdr_wdata_q[7:0];
+          hdr_q[hdr_bank_q].k_groups <= hdr_wdata_q[15:8];
         end
         3'd3: begin
-          hdr_q[hdr_bank].n_bch <= axil_regs_wdata[15:0];
-          hdr_q[hdr_bank].k_bch <= axil_regs_wdata[31:16];
+          hdr_q[hdr_bank_q].n_bch <= hdr_wdata_q[15:0];
+          hdr_q[hdr_bank_q].k_bch <= hdr_wdata_q[31:16];
         end
         default: begin
         end
@@ -167,16 +192,19 @@ module mgz_regs_bank
   end
 
   // a bank is in use while active, while frames hold it, and in the cycle a
-  // frame is admitted on it
+  // frame is admitted on it; the admission is compared with the bank of the
+  // access rather than decoded, since it arrives late in the cycle
   always_comb begin
     for (int unsigned b = 0; b < CODE_BANKS; b++) begin
-      code_in_use[b] = (code_active_q[b/2] == b[0]) || (code_inflight_q[b] != '0) || code_admit[b];
+      code_held[b] = (code_active_q[b/2] == b[0]) || (code_inflight_q[b] != '0);
     end
     for (int unsigned b = 0; b < TABLE_BANKS; b++) begin
-      table_in_use[b] = (table_active_q[b/2] == b[0]) || (table_inflight_q[b] != '0)
-          || table_admit[b];
+      table_held[b] = (table_active_q[b/2] == b[0]) || (table_inflight_q[b] != '0);
     end
   end
+
+  assign code_admit_bank = {cellin_regs_bank_admit.code_slot, cellin_regs_bank_admit.code_bank};
+  assign table_admit_bank = {cellin_regs_bank_admit.table_set, cellin_regs_bank_admit.table_bank};
 
   // descriptor ranges of all banks, compared in parallel
   always_comb begin
@@ -197,16 +225,17 @@ module mgz_regs_bank
   end
 
   always_comb begin
-    bank_regs_desc_in_use = 1'b0;
     for (int unsigned b = 0; b < CODE_BANKS; b++) begin
-      if (range_hit_q[b] && hdr_q[b].valid && code_in_use[b]) begin
-        bank_regs_desc_in_use = 1'b1;
-      end
+      desc_guarded[b] = range_hit_q[b] && hdr_q[b].valid;
     end
   end
 
-  assign bank_regs_hdr_in_use   = code_in_use[hdr_bank];
-  assign bank_regs_table_in_use = table_in_use[table_bank];
+  assign bank_regs_desc_in_use = |(desc_guarded & code_held)
+      || (cellin_regs_bank_admit.valid && desc_guarded[code_admit_bank]);
+  assign bank_regs_hdr_in_use = code_held[hdr_bank]
+      || (cellin_regs_bank_admit.valid && (code_admit_bank == hdr_bank));
+  assign bank_regs_table_in_use = table_held[table_bank]
+      || (cellin_regs_bank_admit.valid && (table_admit_bank == table_bank));
 
   // register read
   always_comb begin

@@ -19,6 +19,14 @@ package mgz_regs_pkg;
   localparam int unsigned OFFSET_W = 9;
   localparam int unsigned WORD_ADDR_W = 14;
 
+  // a statistics event decoded to the counters it adds to
+  typedef struct packed {
+    logic valid;
+    logic [STREAM_W-1:0] stream;
+    logic [STAT_COUNTERS-1:0] counter;
+    logic [ITER_W-1:0] amount;
+  } mgz_stat_hit_t;
+
   // axi responses
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;

@@ -26,8 +26,8 @@ module mgz_regs_stream
     input logic [INDEX_W-1:0] out_regs_wr_index,
     input logic               out_regs_complete,
 
-    // statistics events, registered once by the caller
-    input mgz_stat_evt_t [EVT_SOURCES-1:0] unit_regs_evt,
+    // statistics events, decoded and registered once by the caller
+    input mgz_stat_hit_t [EVT_SOURCES-1:0] unit_regs_hit,
 
     output logic stream_irq
 );
@@ -54,6 +54,7 @@ module mgz_regs_stream
   logic [COAL_TIMER_W-1:0] coal_timeout_q;
 
   // statistics
+  logic [STAT_COUNTERS-1:0][EVT_SOURCES-1:0][STAT_INC_W-1:0] stat_term;
   logic [STAT_COUNTERS-1:0][STAT_INC_W-1:0] stat_inc;
   logic [STAT_COUNTERS-1:0][STAT_INC_W-1:0] stat_inc_q;
   logic [STAT_COUNTERS-1:0][31:0] stat_q;
@@ -153,23 +154,23 @@ module mgz_regs_stream
     stream_all_cfg.slot_quota = quota_q;
   end
 
-  // statistics increments, one pipeline stage ahead of the counters
+  // statistics increments, one pipeline stage ahead of the counters; each
+  // counter adds up the sources that hit it, by their amounts where the
+  // counter's kind carries one, else by one
   always_comb begin
     stat_inc = '0;
-    for (int unsigned src = 0; src < EVT_SOURCES; src++) begin
-      if (unit_regs_evt[src].valid && (32'(unit_regs_evt[src].stream) == STREAM)) begin
-        for (int unsigned c = 0; c < STAT_COUNTERS; c++) begin
-          if ((unit_regs_evt[src].kind == counter_kind(
-                  c
-              )) && ((c < 8) || (32'(unit_regs_evt[src].cause) == c - 8))) begin
-            if ((unit_regs_evt[src].kind == EVT_ITERATIONS)
-                || (unit_regs_evt[src].kind == EVT_BCH_CORRECTED)) begin
-              stat_inc[c] = stat_inc[c] + STAT_INC_W'(unit_regs_evt[src].amount);
-            end else begin
-              stat_inc[c] = stat_inc[c] + 1'b1;
-            end
-          end
+    for (int unsigned c = 0; c < STAT_COUNTERS; c++) begin
+      for (int unsigned src = 0; src < EVT_SOURCES; src++) begin
+        if (!unit_regs_hit[src].valid || (32'(unit_regs_hit[src].stream) != STREAM)
+            || !unit_regs_hit[src].counter[c]) begin
+          stat_term[c][src] = '0;
+        end else if ((counter_kind(c) == EVT_ITERATIONS)
+                     || (counter_kind(c) == EVT_BCH_CORRECTED)) begin
+          stat_term[c][src] = STAT_INC_W'(unit_regs_hit[src].amount);
+        end else begin
+          stat_term[c][src] = STAT_INC_W'(1);
         end
+        stat_inc[c] = stat_inc[c] + stat_term[c][src];
       end
     end
   end
