@@ -226,7 +226,8 @@ module mgz_demap
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_DIFF]) begin
-      weight_q[ST_DIST] <= WEIGHT_W'(((CSI_W + NOISE_W)'(csi_s1) * (CSI_W + NOISE_W)'(noise_s1)) >> CSI_W);
+      weight_q[ST_DIST] <= WEIGHT_W'(((CSI_W + NOISE_W)'(csi_s1) * (CSI_W + NOISE_W)'(noise_s1))
+          >> CSI_W);
     end
   end
 
@@ -385,10 +386,12 @@ module mgz_demap
   always_ff @(posedge clk) begin
     if (valid_q[ST_PART]) begin
       for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        pair_low_s11[k] <= pair_sum(part_low_s10[k][0], part_high_s10[k][0],
-                                    part_low_s10[k][1], part_high_s10[k][1]);
-        pair_high_s11[k] <= pair_sum(part_low_s10[k][2], part_high_s10[k][2],
-                                     part_low_s10[k][3], part_high_s10[k][3]);
+        pair_low_s11[k] <= pair_sum(
+            part_low_s10[k][0], part_high_s10[k][0], part_low_s10[k][1], part_high_s10[k][1]
+        );
+        pair_high_s11[k] <= pair_sum(
+            part_low_s10[k][2], part_high_s10[k][2], part_low_s10[k][3], part_high_s10[k][3]
+        );
       end
     end
   end
@@ -492,10 +495,9 @@ module mgz_demap
   endfunction
 
   // two neighbouring weight digits, each times both magnitude halves
-  function automatic logic [PAIR_W-1:0] pair_sum(logic [PART_LOW_W-1:0] low_even,
-                                                 logic [PART_HIGH_W-1:0] high_even,
-                                                 logic [PART_LOW_W-1:0] low_odd,
-                                                 logic [PART_HIGH_W-1:0] high_odd);
+  function automatic logic [PAIR_W-1:0] pair_sum(
+      logic [PART_LOW_W-1:0] low_even, logic [PART_HIGH_W-1:0] high_even,
+      logic [PART_LOW_W-1:0] low_odd, logic [PART_HIGH_W-1:0] high_odd);
     return PAIR_W'(low_even) + (PAIR_W'(high_even) << MAG_LOW_W) + (PAIR_W'(low_odd) << DIGIT_W)
         + (PAIR_W'(high_odd) << (MAG_LOW_W + DIGIT_W));
   endfunction

@@ -333,8 +333,8 @@ module mgz_regs
       unit_hit[src].stream = unit_evt[src].stream;
       unit_hit[src].amount = unit_evt[src].amount;
       for (int unsigned c = 0; c < STAT_COUNTERS; c++) begin
-        unit_hit[src].counter[c] = (unit_evt[src].kind == counter_kind(c))
-            && ((c < 8) || (32'(unit_evt[src].cause) == c - 8));
+        unit_hit[src].counter[c] = (unit_evt[src].kind == counter_kind(c)) &&
+            ((c < 8) || (32'(unit_evt[src].cause) == c - 8));
       end
     end
   end

@@ -203,7 +203,7 @@ module mgz_regs_bank
     end
   end
 
-  assign code_admit_bank = {cellin_regs_bank_admit.code_slot, cellin_regs_bank_admit.code_bank};
+  assign code_admit_bank  = {cellin_regs_bank_admit.code_slot, cellin_regs_bank_admit.code_bank};
   assign table_admit_bank = {cellin_regs_bank_admit.table_set, cellin_regs_bank_admit.table_bank};
 
   // descriptor ranges of all banks, compared in parallel
