@@ -180,14 +180,21 @@ Missed targets
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, the whole large build with 29 ps and the
   whole small build with 1 ps to spare (``make synth-top``,
-  ``make synth-top-small``; the README lists every unit). The netlist's own
-  ideal-clock slack misses in the demapper (-247 ps, weight product), the
-  register block (-175 ps, statistics increment), the cell input (-138 ps,
-  read credit check) and the bit deinterleaver (-62 ps, column-row stall into
-  the input stage), and in the whole builds by 204 ps (large, demapper) and
-  239 ps (small, sequencer descriptor fetch). The whole builds were last
-  synthesized before the final changes to the bit deinterleaver's close logic
-  and the pool's order queue head. No layout has been run.
+  ``make synth-top-small``; the README lists every unit). The demapper, the
+  register block and the cell input also meet it with ideal clocks (+118 ps,
+  +45 ps and +195 ps, ``make synth-demap``, ``make synth-regs``,
+  ``make synth-cellin``). At the estimate the demapper keeps only 3 ps, on
+  the weight digit products, whose carry chains the synthesis tool builds as
+  small as the slack it sees allows. The register block's worst estimate
+  path (+29 ps) is the code-slot header lookup from input to output port, and
+  the cell input's (+16 ps) ends at the pool allocation request port; both
+  were left as they are. The netlist's own ideal-clock slack misses in the bit
+  deinterleaver (-62 ps, column-row stall into the input stage), and in the
+  whole builds by 204 ps (large, demapper) and 239 ps (small, sequencer
+  descriptor fetch). The whole builds were last synthesized before the final
+  changes to the bit deinterleaver's close logic and the pool's order queue
+  head, and before the demapper, the register block and the cell input were
+  pipelined further. No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

@@ -109,9 +109,9 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| registers | 68,294 | 15,414 | 47,070 (35,637) | +5 | -175 | `make synth-regs` |
-| cell input | 13,662 | 3,055 | 11,317 (9,265) | +14 | -138 | `make synth-cellin` |
-| demapper | 98,726 | 19,124 | 14,170 | +28 | -247 | `make synth-demap` |
+| registers | 67,339 | 15,510 | 47,077 (35,637) | +29 | +45 | `make synth-regs` |
+| cell input | 13,840 | 3,136 | 11,349 (9,265) | +16 | +195 | `make synth-cellin` |
+| demapper | 106,968 | 20,871 | 15,172 | +3 | +118 | `make synth-demap` |
 | bit deinterleaver | 198,523 | 47,338 | 42,913 (14,585) | +3 | -62 | `make synth-bitdi` |
 | pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
 | sequencer | 10,594 | 2,363 | 1,696 | +24 | +83 | `make synth-seq` |
@@ -123,8 +123,9 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 
 The unit runs were made on the RTL as each unit was last changed, and the
 whole-build runs before the last changes to the bit deinterleaver's close
-logic and the pool's order queue head; those two units were not synthesized
-again after them.
+logic and the pool's order queue head, and before the demapper, the register
+block and the cell input were pipelined further; the whole builds were not
+synthesized again after them.
 
 ### Iterations the core leaves
 
