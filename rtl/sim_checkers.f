@@ -6,6 +6,8 @@ cellin/mgz_cellin_chk.sv
 demap/mgz_demap_chk.sv
 ldpc/mgz_ldpc_chk.sv
 out/mgz_out_chk.sv
+pool/mgz_pool_order_pkg.sv
+pool/mgz_pool_order_chk.sv
 pool/mgz_pool_chk.sv
 regs/mgz_regs_chk.sv
 seq/mgz_seq_chk.sv

@@ -7,7 +7,4 @@ tb_port_monitor.sv
 tb_scoreboard.sv
 tb_perf_monitor.sv
 tb_cover.sv
-../formal/pool/mgz_pool_order_pkg.sv
-../formal/pool/mgz_pool_order_chk.sv
-../formal/pool/mgz_pool_order_bind.sv
 tb.sv

@@ -22,6 +22,9 @@ module mgz_pool_chk
     input mgz_alloc_req_t cellin_pool_alloc_req,
     input logic pool_cellin_alloc_ready,
     input logic pool_cellin_alloc_rsp_valid,
+    input mgz_alloc_rsp_t pool_cellin_alloc_rsp,
+    input logic bitdi_pool_valid,
+    input mgz_chunk_t bitdi_pool_chunk,
     input logic pool_bitdi_ready,
     input logic pool_seq_valid,
     input mgz_slot_frame_t pool_seq_frame,
@@ -354,6 +357,40 @@ module mgz_pool_chk
   a_order_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     order_count_q != '0 |-> order_head_q == order_q[order_rd_q]);
+
+  // owner, order and loss properties of the formal harness
+  mgz_pool_order_chk #(
+      .STREAMS(STREAMS),
+      .SLOTS  (SLOTS)
+  ) u_order (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .regs_all_stream_cfg        (regs_all_stream_cfg),
+      .cellin_pool_alloc_valid    (cellin_pool_alloc_valid),
+      .cellin_pool_alloc_req      (cellin_pool_alloc_req),
+      .pool_cellin_alloc_ready    (pool_cellin_alloc_ready),
+      .pool_cellin_alloc_rsp_valid(pool_cellin_alloc_rsp_valid),
+      .pool_cellin_alloc_rsp      (pool_cellin_alloc_rsp),
+      .bitdi_pool_valid           (bitdi_pool_valid),
+      .bitdi_pool_chunk           (bitdi_pool_chunk),
+      .pool_bitdi_ready           (pool_bitdi_ready),
+      .pool_seq_valid             (pool_seq_valid),
+      .pool_seq_frame             (pool_seq_frame),
+      .seq_pool_ready             (seq_pool_ready),
+      .seq_pool_decoded_valid     (seq_pool_decoded_valid),
+      .seq_pool_decoded           (seq_pool_decoded),
+      .pool_bch_valid             (pool_bch_valid),
+      .pool_bch_frame             (pool_bch_frame),
+      .bch_pool_ready             (bch_pool_ready),
+      .bch_pool_result_valid      (bch_pool_result_valid),
+      .bch_pool_result            (bch_pool_result),
+      .pool_out_head_valid        (pool_out_head_valid),
+      .pool_out_head              (pool_out_head),
+      .out_pool_pop_valid         (out_pool_pop_valid),
+      .out_pool_pop_stream        (out_pool_pop_stream),
+      .out_pool_free_valid        (out_pool_free_valid),
+      .out_pool_free_subslot      (out_pool_free_subslot)
+  );
 
 endmodule
 // verilator lint_on SYNCASYNCNET

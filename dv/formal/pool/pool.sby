@@ -1,11 +1,14 @@
 [tasks]
-grant
-decode
-bch
-out
+answer
+grant bounded
+decode bounded
+bch bounded
+out bounded
 reach
 
 [options]
+answer: mode prove
+answer: depth 3
 grant: mode bmc
 grant: depth 14
 decode: mode bmc
@@ -19,14 +22,16 @@ reach: depth 14
 timeout 1800
 
 [engines]
-~reach: abc bmc3
+answer: smtbmc yices
+bounded: abc bmc3
 reach: smtbmc yices
 
 [script]
-grant: read_slang -DPOOL_ANY_END_ORDER --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
-~grant: read_slang --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
+grant: read_slang -DFORMAL -DPOOL_ANY_END_ORDER --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
+~grant: read_slang -DFORMAL --top mgz_pool_formal mgz_pkg.sv mgz_pool_store_stub.sv mgz_pool_alloc.sv mgz_pool.sv mgz_pool_order_pkg.sv mgz_pool_order_chk.sv mgz_pool_formal.sv
 prep -top mgz_pool_formal
 # each proof keeps its own assertions, so the solver sees a smaller cone
+answer: delete */u_chk.a_grant_free */u_chk.a_grant_shape */u_chk.a_decode_* */u_chk.a_bch_* */u_chk.a_out_*
 grant: delete */u_chk.a_decode_* */u_chk.a_bch_* */u_chk.a_out_*
 decode: delete */u_chk.a_alloc_* */u_chk.a_grant_* */u_chk.a_bch_* */u_chk.a_out_*
 bch: delete */u_chk.a_alloc_* */u_chk.a_grant_* */u_chk.a_decode_* */u_chk.a_out_*
@@ -36,7 +41,7 @@ out: delete */u_chk.a_alloc_* */u_chk.a_grant_* */u_chk.a_decode_* */u_chk.a_bch
 ../../../rtl/common/mgz_pkg.sv
 ../../../rtl/pool/mgz_pool_alloc.sv
 ../../../rtl/pool/mgz_pool.sv
+../../../rtl/pool/mgz_pool_order_pkg.sv
+../../../rtl/pool/mgz_pool_order_chk.sv
 mgz_pool_store_stub.sv
-mgz_pool_order_pkg.sv
-mgz_pool_order_chk.sv
 mgz_pool_formal.sv

@@ -15,8 +15,8 @@ POOLOUT_RTL := \
   rtl/out/mgz_out_pack.sv \
   rtl/out/mgz_out.sv
 
-POOLOUT_TB := rtl/pool/mgz_pool_chk.sv rtl/out/mgz_out_chk.sv dv/formal/pool/mgz_pool_order_pkg.sv \
-  dv/formal/pool/mgz_pool_order_chk.sv dv/formal/pool/mgz_pool_order_bind.sv $(POOLOUT_DIR)/tb_poolout.sv
+POOLOUT_TB := rtl/pool/mgz_pool_order_pkg.sv rtl/pool/mgz_pool_order_chk.sv rtl/pool/mgz_pool_chk.sv \
+  rtl/out/mgz_out_chk.sv $(POOLOUT_DIR)/tb_poolout.sv
 POOLOUT_INC := $(wildcard $(POOLOUT_DIR)/*.svh)
 
 # bench style warnings are not design lint findings; the design is linted by make lint

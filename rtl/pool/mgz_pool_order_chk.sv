@@ -1,6 +1,6 @@
-// Owner, order and loss checks of the pool, seen at its ports only. The same
-// module is bound to the pool in simulation and instantiated by the formal
-// harness, so every property is a clocked assertion of one expression.
+// Owner, order and loss checks of the pool, seen at its ports only. The pool's
+// bound checker instantiates this module in simulation, and the formal harness
+// instantiates it directly.
 /* verilator lint_off UNUSEDSIGNAL */
 module mgz_pool_order_chk
   import mgz_pkg::*;
@@ -259,7 +259,9 @@ module mgz_pool_order_chk
     end
   end
 
-  // properties
+  // properties, as one clocked expression each for the proofs and as
+  // implications for the simulator
+`ifdef FORMAL
   a_alloc_answer :
   assert property (@(posedge clk) !rst_n || (pool_cellin_alloc_rsp_valid == alloc_take_q));
   a_grant_range :
@@ -282,6 +284,34 @@ module mgz_pool_order_chk
   assert property (@(posedge clk) !rst_n || !head_shown || head_fields);
   a_out_order :
   assert property (@(posedge clk) !rst_n || !(head_shown && out_pool_pop_valid) || head_oldest);
+`else
+  a_alloc_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |=> pool_cellin_alloc_rsp_valid);
+  a_alloc_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pool_cellin_alloc_rsp_valid |-> alloc_take_q);
+  a_grant_range :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> in_range(grant_sub));
+  a_grant_free :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> grant_vacant);
+  a_grant_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> grant_shape);
+  a_decode_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_seq_valid |-> seq_oldest);
+  a_decode_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_seq_valid |-> seq_fields);
+  a_bch_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_bch_valid |-> bch_oldest);
+  a_bch_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_bch_valid |-> bch_fields);
+  a_out_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) head_shown |-> head_ready);
+  a_out_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) head_shown |-> head_fields);
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    head_shown && out_pool_pop_valid |-> head_oldest);
+`endif
 
   // cases each bound must reach
   logic seq_waiting;
