@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# proves each given mutant of the satellite lane equivalent to the design: the
-# mutated copy and the original sit in one miter whose outputs must agree in
-# every cycle after a common reset; only a PASS of the unbounded proof counts
+# proves each given mutant equivalent to the design: the mutated copy and the
+# original sit in one miter whose outputs must agree in every cycle after a
+# common reset; only a PASS of every unbounded proof counts, and a proof that
+# reaches the time limit of its .sby file fails
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -13,22 +14,48 @@ failed=0
 for id in "$@"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ unit file line class old new test <<<"$row"
-  if [ "$file" != rtl/cellin/mgz_cellin_sat_lane.sv ]; then
-    echo "FAIL $id: no miter for $file"
-    failed=$((failed + 1))
-    continue
-  fi
+
+  # the miter of each file, and the builds it is proved in
+  case "$file" in
+    rtl/cellin/mgz_cellin_sat_lane.sv)
+      module=mgz_cellin_sat_lane
+      proof=sat_lane
+      tasks=$(tr 'A-Z' 'a-z' <<<"$id")
+      ;;
+    rtl/bch/mgz_bch.sv)
+      module=mgz_bch
+      proof=bch
+      tasks="large small"
+      ;;
+    rtl/bch/mgz_bch_search.sv)
+      module=mgz_bch_search
+      proof=bch_search
+      tasks="large small"
+      ;;
+    *)
+      echo "FAIL $id: no miter for ${file:-a row not in the table}"
+      failed=$((failed + 1))
+      continue
+      ;;
+  esac
+
   dir="$work/$id"
   rm -rf "$dir"
   mkdir -p "$dir"
-  OLD="$old" NEW="$new" python3 - "$file" "$dir/mutant.sv" <<'PY'
-import os, sys
+  OLD="$old" NEW="$new" LINE="$line" MODULE="$module" python3 - "$file" "$dir/mutant.sv" <<'PY'
+import os, re, sys
 lines = open(sys.argv[1]).read().split('\n')
-hits = [n for n, text in enumerate(lines) if text.strip() == os.environ['OLD']]
-if len(hits) != 1:
-    sys.exit('line not found once')
-lines[hits[0]] = lines[hits[0]].replace(os.environ['OLD'], os.environ['NEW'], 1)
-text = '\n'.join(lines).replace('module mgz_cellin_sat_lane', 'module mgz_cellin_sat_lane_mutant', 1)
+old = os.environ['OLD']
+n = int(os.environ['LINE']) - 1
+if not (0 <= n < len(lines) and lines[n].strip() == old):
+    # the line may have moved; it is used only if its text is unique
+    hits = [k for k, text in enumerate(lines) if text.strip() == old]
+    if len(hits) != 1:
+        sys.exit('line not found')
+    n = hits[0]
+lines[n] = lines[n].replace(old, os.environ['NEW'], 1)
+module = os.environ['MODULE']
+text = re.sub(r'\bmodule ' + module + r'\b', 'module ' + module + '_mutant', '\n'.join(lines), count=1)
 open(sys.argv[2], 'w').write(text)
 PY
   if [ $? -ne 0 ]; then
@@ -36,13 +63,27 @@ PY
     failed=$((failed + 1))
     continue
   fi
-  sed "s|@ROOT@|$root|" dv/mutants/equiv/equiv.sby >"$dir/equiv.sby"
-  (cd "$dir" && sby -f -d run equiv.sby) >"$dir.log" 2>&1
-  if grep -q 'DONE (PASS, rc=0)' "$dir.log"; then
+  sed "s|@ROOT@|$root|" "dv/mutants/equiv/$proof.sby" >"$dir/$proof.sby"
+
+  proved=1
+  for task in $tasks; do
+    start=$(date +%s)
+    (cd "$dir" && sby -f -d "$task" "$proof.sby" "$task") >"$dir/$task.log" 2>&1
+    seconds=$(($(date +%s) - start))
+    status=$(head -n 1 "$dir/$task/status" 2>/dev/null | cut -d ' ' -f 1)
+    if [ "$status" = PASS ]; then
+      echo "  $id $proof $task: proved in ${seconds}s"
+    else
+      echo "  $id $proof $task: ${status:-no status} after ${seconds}s, see $dir/$task.log"
+      proved=0
+    fi
+  done
+
+  if [ "$proved" -eq 1 ]; then
     echo "PASS $id: equivalent to the design"
     passed=$((passed + 1))
   else
-    echo "FAIL $id: not proved, see $dir.log"
+    echo "FAIL $id: not proved"
     failed=$((failed + 1))
   fi
 done

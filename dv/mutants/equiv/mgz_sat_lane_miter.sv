@@ -127,4 +127,42 @@ module mgz_sat_lane_miter
   outputs_equal :
   assert property (@(posedge clk) seen(original) == seen(mutant));
 
+  // helper invariants for the induction: the copies differ only in the
+  // mutated register and the request kept at the head, and only in the
+  // states named; a request is always rewritten before it is used
+  logic common_equal;
+
+  assign common_equal = (u_original.state_q == u_mutant.state_q) &&
+      (u_original.discard_q == u_mutant.discard_q) &&
+      (u_original.drops_left_q == u_mutant.drops_left_q) &&
+      (u_original.reset_hit_q == u_mutant.reset_hit_q) &&
+      (u_original.grant_q == u_mutant.grant_q) &&
+      (u_original.count_q == u_mutant.count_q) &&
+      (u_original.cause_q == u_mutant.cause_q) &&
+      (u_original.discard_after_q == u_mutant.discard_after_q) &&
+      ((u_original.request_q == u_mutant.request_q) || original.idle);
+
+  helper_common :
+  assert property (@(posedge clk) !started || common_equal);
+`ifdef MUTANT_M07
+  // the copies' gap counters agree in assembly and are zero from admission
+  // to assembly, and may differ from an abort until the next frame's first
+  // cell; codes of the lane's idle, assembly and abort states
+  localparam logic [2:0] IDLE = 3'd0;
+  localparam logic [2:0] CELLS = 3'd4;
+  localparam logic [2:0] ABORT = 3'd5;
+
+  helper_mutated :
+  assert property (@(posedge clk) !started || (u_original.marker_q == u_mutant.marker_q) &&
+                   ((u_original.state_q == IDLE) || (u_original.state_q == ABORT) ||
+                    ((u_original.gap_q == u_mutant.gap_q) &&
+                     ((u_original.state_q == CELLS) || (u_original.gap_q == '0)))));
+`endif
+`ifdef MUTANT_M19
+  // the marker flag differs only until the lane first leaves the idle state
+  helper_mutated :
+  assert property (@(posedge clk) !started || (u_original.gap_q == u_mutant.gap_q) &&
+                   ((u_original.marker_q == u_mutant.marker_q) || original.idle));
+`endif
+
 endmodule

@@ -1,13 +1,18 @@
+[tasks]
+m07
+m19
+
 [options]
 mode prove
-depth 4
-timeout 1800
+depth 2
+timeout 300
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang --top mgz_sat_lane_miter mgz_pkg.sv mgz_cellin_pkg.sv mgz_cellin_sat_lane.sv mutant.sv mgz_sat_lane_miter.sv
+m07: read_slang -DMUTANT_M07 --top mgz_sat_lane_miter mgz_pkg.sv mgz_cellin_pkg.sv mgz_cellin_sat_lane.sv mutant.sv mgz_sat_lane_miter.sv
+m19: read_slang -DMUTANT_M19 --top mgz_sat_lane_miter mgz_pkg.sv mgz_cellin_pkg.sv mgz_cellin_sat_lane.sv mutant.sv mgz_sat_lane_miter.sv
 prep -top mgz_sat_lane_miter
 async2sync
 dffunmap
