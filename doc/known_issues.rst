@@ -45,27 +45,37 @@ design, so no test can catch it.
   counter is zero at every frame's first cell either way.
 - ``mutant M19``: proved equivalent, unbounded, by ``make mutants-equiv``.
   The lane writes its loss marker flag in the cycle it leaves the idle state,
-  before any state reads it, so its reset value is never observed. The proof
-  took under a minute on a quiet machine and 19 minutes on a heavily loaded
-  one, where two other runs hit the 30-minute limit, so the target can fail
-  on a loaded machine.
+  before any state reads it, so its reset value is never observed.
+- ``mutant M21``: proved equivalent, unbounded, by ``make mutants-equiv`` in
+  the large and the small build. The syndrome skip flag is read only while the
+  syndrome stage holds a frame, and accepting a frame writes it, so its reset
+  value never reaches an output. The miter cuts out the unit's sub-blocks, as
+  :doc:`verification` describes, so the proof covers ``mgz_bch``'s own logic
+  for any behaviour of those blocks. It relies on the key-equation stage
+  reading its syndromes only with its load, which is read off
+  ``mgz_bch_bm.sv`` and not proved.
+- ``mutant M26``: proved equivalent, unbounded, by ``make mutants-equiv`` in
+  the large and the small build. The search's fail flag is read only with its
+  done pulse, and the cycle that raises done also writes the flag, so its
+  reset value never reaches an output. The miter compares the flag only with
+  done, which is the only time ``mgz_bch`` reads it, and cuts out both Chien
+  blocks.
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
-- ``mutant M21``: waived as equivalent, not proved. The syndrome skip flag is
-  read only while the syndrome stage holds a frame, and accepting a frame
-  writes it, so its reset value never reaches an output.
-- ``mutant M26``: waived as equivalent, not proved. The search's fail flag is
-  read only with its done pulse, and the cycle that raises done also writes
-  the flag, so its reset value never reaches an output. A SymbiYosys miter
-  closed its base case but not the induction.
 
-This misses the rule of at most two waivers: three mutants (M21, M26, M30)
-are waived on a written argument. The proofs of M07 and M19 are SymbiYosys
-miters (``abc pdr``), not eqy or mcy runs, because eqy matches the two
-designs' state and cuts its partitions there, which no reset-value mutant
-survives, and with every state left unmatched its run did not finish in
-8 minutes. Each mutated line of M07, M19, M21 and M26 is redundant logic, and
-none is removed to make its row disappear.
+One mutant (M30) is waived on a written argument. The proofs are SymbiYosys
+miters, not eqy or mcy runs, because eqy matches the two designs' state and
+cuts its partitions there, which no reset-value mutant survives, and with
+every state left unmatched its run did not finish in 8 minutes. A whole-unit
+miter of the BCH unit did not finish either. With the Chien search inside,
+property-directed reachability stopped at a 10-minute limit and k-induction
+was stopped after 12 minutes, which is why the BCH miters cut the blocks that
+the mutated line leaves alone. Property-directed reachability on the
+satellite lane took 228 seconds for M07 and over 10 minutes for M19 on a
+loaded machine, so those miters now carry helper invariants and are proved by
+k-induction as well.
+Each mutated line of M07, M19, M21 and M26 is redundant logic, and none is
+removed to make its row disappear.
 
 Weaknesses found by probes
 --------------------------
@@ -124,18 +134,25 @@ These do not fail a test today.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
+- The BCH bench's vector generator (``dv/unit/bch/bch_vectors.py``) grew to
+  17 GB and was stopped by the out-of-memory killer on the shared 23 GiB
+  machine, so ``make test-bch`` and the BCH rows of ``make mutants`` could not
+  run there while other jobs held memory.
 
 Missed targets
 --------------
 
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
-  column groups) and the pool proofs are bounded (depths 14, 10, 11 and 12,
-  ``make formal``), not complete; k-induction did not finish on the hazard
-  proof. For the pool, property-directed reachability did not finish in
-  ten minutes, and the harness sees only the pool's ports, so no inductive
-  invariant of its queues is available. The 12-lane proof of the four-word
-  shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
-  90 lanes alone.
+  column groups), not complete; k-induction did not finish on the hazard
+  proof. The 12-lane proof of the four-word shift covers the rotator only,
+  because ``mgz_ldpc`` elaborates at 360 and 90 lanes alone.
+- Formal: of the pool's eleven properties, only ``a_alloc_answer`` and
+  ``a_grant_range`` are proved complete (``pool_answer``). The ownership,
+  decoder-order, BCH-order and output-order proofs stay bounded at depths 14,
+  10, 11 and 12 (``make formal``). Property-directed reachability and
+  k-induction at depth 14 both stopped at a 15-minute limit, because no
+  invariant tying the pool's chunk, decode and order queues and per-stream
+  lists to the checker's record of each frame was written.
 - The pool proofs hold flush, pause and bypass off, keep frame fields other
   than stream, lane, size and a 4-bit index at zero, and leave the stores, the
   readback window and the first-touch and hard-decision ports idle. The same

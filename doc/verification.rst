@@ -75,9 +75,9 @@ the small top
 ``both_lanes`` on that build
 =============================  =========  ==========  ================  =====
 
-``make lint``, ``make test`` as a whole, ``make elab``, ``make mutants``,
-``make mutants-equiv`` and the unit-bench part of ``make coverage`` were not
-timed here. Before the top-level tests of the large build joined ``make
+``make lint``, ``make test`` as a whole, ``make elab``, ``make mutants`` and
+the unit-bench part of ``make coverage`` were not timed here (``make
+mutants-equiv`` is timed under Mutants). Before the top-level tests of the large build joined ``make
 test``, lint, test, elab and the mutants took about 25 minutes on 8 cores.
 The steps timed here add about 20 minutes to CI on two cores. Whether the
 whole of ``.ci/run`` stays within 120 minutes on two cores was not measured.
@@ -93,10 +93,37 @@ line is gone or it does not build, and later draws only add rows. A unit's
 rows join CI once the unit's own tests pass.
 
 A mutant that no test can catch is proved equivalent instead. ``make
-mutants-equiv`` puts the mutated copy of the satellite lane beside the
-original in one miter, resets both together, leaves every input free and
-proves with SymbiYosys (``abc pdr``, unbounded) that their outputs agree in
-every cycle, data fields counted only with their valid.
+mutants-equiv`` puts the mutated copy of the unit beside the original in one
+miter, resets both together, leaves every input free and proves with
+SymbiYosys, unbounded, that their outputs agree in every cycle, data fields
+counted only with their valid. Storage without reset starts with the same
+contents in both copies.
+
+The miters of the BCH unit cut out the blocks that the mutated line does not
+touch. A cut block's outputs are one free signal shared by both copies, and the
+miter asserts that both copies drive the block's inputs alike, so the proof
+holds for every behaviour of the block. The key-equation stage reads its
+syndromes, t and frame size only with its load (``mgz_bch_bm.sv``), so those
+inputs are compared only then. That reading of the stage is not proved. The
+k-induction proofs carry helper invariants, also asserted, which state that
+the copies differ only in the mutated register and only in the states where
+it is not read.
+
+======  ======================  ==================  ===========  ============
+mutant  miter                   cut blocks          engine       builds
+======  ======================  ==================  ===========  ============
+M07     satellite lane          none                k-induction  two streams
+M19     satellite lane          none                k-induction  two streams
+M21     ``mgz_bch``             syndromes, key      k-induction  large, small
+                                equation, search,
+                                correction, lists
+M26     ``mgz_bch_search``      both Chien blocks   k-induction  large, small
+======  ======================  ==================  ===========  ============
+
+Every proof has a limit of 300 seconds in its ``.sby`` file, and a proof that
+reaches it fails. On the shared 8-core machine at a load
+average of about 45, ``make mutants-equiv`` took 90 seconds in all, 23 of them
+CPU time: M07 4 seconds, M19 6, M21 12 (large) and 18 (small), M26 34 and 13.
 
 Cover points
 ------------
@@ -209,13 +236,17 @@ unit holds at most three frames and answers in order, and the output unit
 pops only a shown head and frees only a frame it popped. Frame fields other
 than stream, lane, size and a 4-bit index are held at zero, and flush, pause
 and bypass stay off. The properties sit in ``mgz_pool_order_chk``, which sees the
-pool's ports only and is also bound to the pool in the pool bench and in the
-top-level testbench:
+pool's ports only. The proofs read each property as one clocked expression,
+and every simulation runs the same property as an implication: the pool's
+bound checker ``mgz_pool_chk``, which ``rtl/sim_checkers.f`` loads into the
+top-level testbench and the pool bench loads too, instantiates the order
+checker.
 
 ==================  ==========================================================
 property            statement
 ==================  ==========================================================
 ``a_alloc_answer``  every accepted slot request is answered in the next cycle
+``a_grant_range``   a granted subslot lies in the pool
 ``a_grant_free``    a granted subslot holds no frame (no subslot is allocated
                     twice)
 ``a_grant_shape``   a normal frame gets quarter 0 of a wholly free slot, a short
@@ -231,11 +262,23 @@ property            statement
                     the output unit as they were admitted
 ==================  ==========================================================
 
-Each proof is bounded and checks its own group of properties, so the solver
-sees a smaller cone. The ownership proof also drops the rule that a stream's
-frames end in order, which only widens what it covers. The reach check shows
-the step at which each case first occurs, and every bound includes the cases
-its properties name:
+The answer proof (``pool_answer``) is complete: k-induction at depth 3 proves
+``a_alloc_answer`` and ``a_grant_range`` for every trace. The other proofs are
+bounded and check their own group of properties, so the solver sees a smaller
+cone. The ownership proof also drops the rule that a stream's frames end in
+order, which only widens what it covers. Two attempts to complete the
+ownership proof failed. Property-directed reachability (``abc pdr``) was
+stopped at its 15-minute limit at frame 10, and k-induction at depth 14
+without helper invariants did not finish in 15 minutes either. The harness
+tracks each subslot at the ports, while the pool keeps the same frame in its
+chunk queue, decode queue, order queue and per-stream linked lists. An
+inductive invariant must tie every entry of those structures to the checker's
+record of the frame, and it was not written. The order proofs depend on the
+same structures.
+
+A bounded proof covers every trace up to its depth. The reach check shows the
+step at which each case first occurs, and every bound includes the cases its
+properties name, with at least one step to spare:
 
 =================  =====  ===========================================  ==================
 proof              depth  case it must contain                         first reached
@@ -253,7 +296,9 @@ proof              depth  case it must contain                         first rea
                           again, a pop and a free
 =================  =====  ===========================================  ==================
 
-All five pass (``make formal``). The ownership proof takes about three
-minutes of CPU time, the other three bounded proofs one minute or less each,
-and the reach check one and a half.
+All six pass (``make formal``). At a load average of about 40 on the shared
+8-core machine their CPU times were 204 seconds for the ownership proof, 10,
+9 and 43 for the decoder, BCH and output proofs, 40 for the reach check and
+6 for the answer proof (764 seconds of wall time for the ownership proof and
+under 100 for each of the others).
 
