@@ -52,14 +52,15 @@ design, so no test can catch it.
   value never reaches an output. The miter cuts out the unit's sub-blocks, as
   :doc:`verification` describes, so the proof covers ``mgz_bch``'s own logic
   for any behaviour of those blocks. It relies on the key-equation stage
-  reading its syndromes only with its load, which is read off
-  ``mgz_bch_bm.sv`` and not proved.
+  reading its syndromes only with its load and on a list RAM taking write
+  data only with its write enable, which are read off ``mgz_bch_bm.sv`` and
+  ``mgz_ram_1r1w.sv`` and not proved.
 - ``mutant M26``: proved equivalent, unbounded, by ``make mutants-equiv`` in
   the large and the small build. The search's fail flag is read only with its
   done pulse, and the cycle that raises done also writes the flag, so its
   reset value never reaches an output. The miter compares the flag only with
-  done, which is the only time ``mgz_bch`` reads it, and cuts out both Chien
-  blocks.
+  done and cuts out both Chien blocks. A second proof (``fail_read``) shows
+  that ``mgz_bch`` reads the flag only with done.
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
 

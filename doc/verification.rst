@@ -103,8 +103,12 @@ The miters of the BCH unit cut out the blocks that the mutated line does not
 touch. A cut block's outputs are one free signal shared by both copies, and the
 miter asserts that both copies drive the block's inputs alike, so the proof
 holds for every behaviour of the block. The key-equation stage reads its
-syndromes, t and frame size only with its load (``mgz_bch_bm.sv``), so those
-inputs are compared only then. That reading of the stage is not proved. The
+syndromes, t and frame size only with its load (``mgz_bch_bm.sv``), and a list
+RAM its write address and data only with its write enable, so those inputs are
+compared only then. Neither reading is proved. The search miter compares the
+fail flag only with the done pulse, and a third proof (``fail_read``) puts two
+copies of ``mgz_bch`` in the same miter, whose fail flags agree only with done,
+and shows that their outputs still agree. The
 k-induction proofs carry helper invariants, also asserted, which state that
 the copies differ only in the mutated register and only in the states where
 it is not read.
@@ -121,9 +125,10 @@ M26     ``mgz_bch_search``      both Chien blocks   k-induction  large, small
 ======  ======================  ==================  ===========  ============
 
 Every proof has a limit of 300 seconds in its ``.sby`` file, and a proof that
-reaches it fails. On the shared 8-core machine at a load
-average of about 45, ``make mutants-equiv`` took 90 seconds in all, 23 of them
-CPU time: M07 4 seconds, M19 6, M21 12 (large) and 18 (small), M26 34 and 13.
+reaches it fails. On the shared 8-core machine at a load average of about
+45, ``make mutants-equiv`` took 90 seconds in all, 23 of them CPU time, and
+its slowest proof (M26 in the large build) 34 seconds. At a load average of
+about 20 the whole run, ``fail_read`` included, took 24 seconds.
 
 Cover points
 ------------

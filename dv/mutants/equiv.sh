@@ -30,7 +30,7 @@ for id in "$@"; do
     rtl/bch/mgz_bch_search.sv)
       module=mgz_bch_search
       proof=bch_search
-      tasks="large small"
+      tasks="large small fail_read"
       ;;
     *)
       echo "FAIL $id: no miter for ${file:-a row not in the table}"

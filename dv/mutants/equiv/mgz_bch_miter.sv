@@ -60,7 +60,13 @@ module mgz_bch_miter
       .out_bch_ready         (out_bch_ready)
   );
 
+  // with FAIL_WITH_DONE both copies are the design, and the proof shows that
+  // the unit reads the search's fail flag only with its done pulse
+`ifdef FAIL_WITH_DONE
+  mgz_bch #(
+`else
   mgz_bch_mutant #(
+`endif
       .LANES    (LANES),
       .CHIEN_PAR(CHIEN_PAR),
       .SLOTS    (SLOTS)
@@ -111,7 +117,11 @@ module mgz_bch_miter
     assume (u_original.u_search.done == u_mutant.u_search.done);
     assume (u_original.u_search.list == u_mutant.u_search.list);
     assume (u_original.u_search.found == u_mutant.u_search.found);
+`ifdef FAIL_WITH_DONE
+    if (u_original.u_search.done) assume (u_original.u_search.fail == u_mutant.u_search.fail);
+`else
     assume (u_original.u_search.fail == u_mutant.u_search.fail);
+`endif
     assume (u_original.u_correct.bch_out_req_ready == u_mutant.u_correct.bch_out_req_ready);
     assume (u_original.u_correct.list_rd_en == u_mutant.u_correct.list_rd_en);
     assume (u_original.u_correct.list_rd_subslot == u_mutant.u_correct.list_rd_subslot);
@@ -146,7 +156,8 @@ module mgz_bch_miter
   assert property (@(posedge clk) seen(original) == seen(mutant));
 
   // both copies drive the cut blocks alike; the key equation stage reads its
-  // syndromes, t and size only with its load
+  // syndromes, t and size only with its load, and a list RAM its write
+  // address and data only with its write enable
   logic syndrome_in_equal;
   logic bm_in_equal;
   logic search_in_equal;
@@ -168,8 +179,10 @@ module mgz_bch_miter
       (u_original.bm_ctx_q.k_groups == u_mutant.bm_ctx_q.k_groups);
   assign correct_in_equal = (u_original.out_of_reset_q == u_mutant.out_of_reset_q) &&
       (u_original.arb_cor_grant_s0 == u_mutant.arb_cor_grant_s0);
-  assign list_in_equal = (u_original.search_subslot_q == u_mutant.search_subslot_q) &&
-      (u_original.list_wr_data == u_mutant.list_wr_data);
+  assign list_in_equal = (u_original.search_done == u_mutant.search_done) &&
+      (!u_original.search_done ||
+       ((u_original.search_subslot_q == u_mutant.search_subslot_q) &&
+        (u_original.list_wr_data == u_mutant.list_wr_data)));
 
   cut_inputs_equal :
   assert property (@(posedge clk) syndrome_in_equal && bm_in_equal && search_in_equal &&
