@@ -1,14 +1,20 @@
 #!/usr/bin/env python3
 """Write BCH unit-test vectors from galois.
 
-Frames are encoded with galois.BCH over the fields of doc/datapath.rst,
-shortened to N_bch = 360 * k_groups bits, and given chosen error patterns.
-Where the error count is at most t the expected output is the encoded
-codeword itself. Beyond t, and for a locator with a root in the shortened
-range, galois.BCH.decode gives the expected outcome.
+Frames are encoded systematically with the generator polynomial of
+galois.BCH over the fields of doc/datapath.rst, shortened to
+N_bch = 360 * k_groups bits, and given chosen error patterns. Where the error
+count is at most t the expected output is the encoded codeword itself. Beyond
+t, and for a locator with a root in the shortened range, galois.BCH.decode
+gives the expected outcome.
+
+galois keeps a k x n generator matrix in every code object, 4 GB for
+m = 16, so the codes are built in the non-systematic form, which needs no
+second copy of it, one code at a time, after every frame has been drawn.
 """
 
 import argparse
+import gc
 import sys
 
 import galois
@@ -33,16 +39,25 @@ CODES = {
     "short_8_9": (True, 40, 12),
 }
 
-_bch_cache = {}
+def field_of(is_short):
+    m, poly = FIELDS[is_short]
+    return galois.GF(2**m, irreducible_poly=poly)
 
 
-def bch_for(is_short, t):
-    key = (is_short, t)
-    if key not in _bch_cache:
-        m, poly = FIELDS[is_short]
-        field = galois.GF(2**m, irreducible_poly=poly)
-        _bch_cache[key] = galois.BCH(2**m - 1, d=2 * t + 1, extension_field=field)
-    return _bch_cache[key]
+def bch_code(is_short, t):
+    m, _ = FIELDS[is_short]
+    return galois.BCH(2**m - 1, d=2 * t + 1, extension_field=field_of(is_short), systematic=False)
+
+
+def encode(bch, message):
+    """Systematic codeword: the message, then m(x) x^(n-k) mod g(x)."""
+    parity_bits = bch.n - bch.k
+    shifted = galois.Poly(message) * galois.Poly.Degrees([parity_bits])
+    parity = (shifted % bch.generator_poly).coeffs
+    codeword = np.zeros(len(message) + parity_bits, dtype=np.uint8)
+    codeword[:len(message)] = np.asarray(message, dtype=np.uint8)
+    codeword[len(codeword) - len(parity):] = np.asarray(parity, dtype=np.uint8)
+    return codeword
 
 
 def words_of(bits):
@@ -72,20 +87,33 @@ class Frame:
         self.corrections = corrections
 
 
-def coded_frame(rng, name, code, errors=0, positions=None, virtual=None, overflow=False, pattern=None,
-                t_field=None):
-    is_short, k_groups, t = CODES[code]
-    m, _ = FIELDS[is_short]
-    n_bch = LANES * k_groups
-    k_bch = n_bch - m * t
-    bch = bch_for(is_short, t)
-    message = galois.GF2(rng.integers(0, 2, k_bch))
-    codeword = bch.encode(message)
-    received = np.array(codeword, dtype=np.uint8)
+class CodedFrame:
+    """A frame whose random draws are made, encoded once its code is built."""
 
-    if positions is None:
-        positions = rng.choice(n_bch, errors, replace=False)
-    positions = [int(p) for p in positions]
+    def __init__(self, rng, name, code, errors=0, positions=None, virtual=None, overflow=False, pattern=None,
+                 t_field=None):
+        is_short, k_groups, t = CODES[code]
+        m, _ = FIELDS[is_short]
+        n_bch = LANES * k_groups
+        self.code_key = (is_short, t)
+        self.args = (name, code, virtual, overflow, pattern, t_field)
+        self.message = galois.GF2(rng.integers(0, 2, n_bch - m * t))
+        if positions is None:
+            positions = rng.choice(n_bch, errors, replace=False)
+        self.positions = [int(p) for p in positions]
+
+    def finish(self, bch):
+        name, code, virtual, overflow, pattern, t_field = self.args
+        return coded_frame(bch, name, code, self.message, self.positions, virtual, overflow, pattern, t_field)
+
+
+def coded_frame(bch, name, code, message, positions, virtual, overflow, pattern, t_field):
+    is_short, k_groups, t = CODES[code]
+    n_bch = LANES * k_groups
+    k_bch = len(message)
+    codeword = encode(bch, message)
+    received = codeword.copy()
+
     assert len(set(positions)) == len(positions), name
     for p in positions:
         received[p] ^= 1
@@ -104,7 +132,7 @@ def coded_frame(rng, name, code, errors=0, positions=None, virtual=None, overflo
             received[n_bch - 1 - int(degree)] ^= 1
 
     if len(positions) <= t and virtual is None and pattern is None and not overflow:
-        expected = np.array(codeword, dtype=np.uint8)
+        expected = codeword.copy()
         fail = False
         corrections = len(positions)
     else:
@@ -125,7 +153,7 @@ def length_above_t(code):
     """Degrees of m_1 m_3 ... m_(2t-3), whose syndromes are zero up to S_(2t-2) but not S_(2t-1),
     so that Berlekamp-Massey ends with length 2t - 1."""
     is_short, _, t = CODES[code]
-    field = bch_for(is_short, t).extension_field
+    field = field_of(is_short)
     alpha = field.primitive_element
     product = galois.Poly([1], field=galois.GF2)
     for power in range(1, 2 * t - 2, 2):
@@ -146,36 +174,36 @@ def build_frames(rng):
     frames = []
     add = frames.append
 
-    add(coded_frame(rng, "normal t=12 no error", "normal_1_2", 0))
-    add(coded_frame(rng, "normal t=12 one error", "normal_1_2", 1))
-    add(coded_frame(rng, "normal t=12 exactly t", "normal_1_2", 12))
+    add(CodedFrame(rng, "normal t=12 no error", "normal_1_2", 0))
+    add(CodedFrame(rng, "normal t=12 one error", "normal_1_2", 1))
+    add(CodedFrame(rng, "normal t=12 exactly t", "normal_1_2", 12))
     n_bch = LANES * CODES["normal_1_2"][1]
     edges = [0, n_bch - 1] + [int(p) for p in rng.choice(np.arange(1, n_bch - 1), 10, replace=False)]
-    add(coded_frame(rng, "normal t=12 first and last", "normal_1_2", positions=edges))
-    add(coded_frame(rng, "normal t=12 first and last, t+1", "normal_1_2",
+    add(CodedFrame(rng, "normal t=12 first and last", "normal_1_2", positions=edges))
+    add(CodedFrame(rng, "normal t=12 first and last, t+1", "normal_1_2",
                     positions=edges + [int(n_bch // 2)], overflow=True))
-    add(coded_frame(rng, "normal t=12 t+1", "normal_1_2", 13, overflow=True))
-    add(coded_frame(rng, "normal t=12 root in shortened range", "normal_1_2",
+    add(CodedFrame(rng, "normal t=12 t+1", "normal_1_2", 13, overflow=True))
+    add(CodedFrame(rng, "normal t=12 root in shortened range", "normal_1_2",
                     positions=[5, 31000], virtual=[n_bch + 1234]))
-    add(coded_frame(rng, "normal t=8 exactly t", "normal_9_10", 8))
-    add(coded_frame(rng, "normal t=8 t+1", "normal_9_10", 9, overflow=True))
-    add(coded_frame(rng, "normal t=10 five errors", "normal_3_4", 5))
-    add(coded_frame(rng, "normal t=10 exactly t", "normal_3_4", 10))
+    add(CodedFrame(rng, "normal t=8 exactly t", "normal_9_10", 8))
+    add(CodedFrame(rng, "normal t=8 t+1", "normal_9_10", 9, overflow=True))
+    add(CodedFrame(rng, "normal t=10 five errors", "normal_3_4", 5))
+    add(CodedFrame(rng, "normal t=10 exactly t", "normal_3_4", 10))
     add(bypass_frame(rng, "normal bypass", False))
-    add(coded_frame(rng, "normal t=12 locator length above t", "normal_1_2",
+    add(CodedFrame(rng, "normal t=12 locator length above t", "normal_1_2",
                     pattern=length_above_t("normal_1_2")))
 
-    add(coded_frame(rng, "short t=12 no error", "short_1_2", 0))
-    add(coded_frame(rng, "short t=12 three errors", "short_1_2", 3))
-    add(coded_frame(rng, "short t=12 exactly t", "short_8_9", 12))
+    add(CodedFrame(rng, "short t=12 no error", "short_1_2", 0))
+    add(CodedFrame(rng, "short t=12 three errors", "short_1_2", 3))
+    add(CodedFrame(rng, "short t=12 exactly t", "short_8_9", 12))
     n_short = LANES * CODES["short_1_2"][1]
     short_edges = [0, n_short - 1] + [int(p) for p in rng.choice(np.arange(1, n_short - 1), 10, replace=False)]
-    add(coded_frame(rng, "short t=12 first and last", "short_1_2", positions=short_edges))
-    add(coded_frame(rng, "short t=12 t+1", "short_1_2", 13, overflow=True))
-    add(coded_frame(rng, "short t=12 root in shortened range", "short_8_9",
+    add(CodedFrame(rng, "short t=12 first and last", "short_1_2", positions=short_edges))
+    add(CodedFrame(rng, "short t=12 t+1", "short_1_2", 13, overflow=True))
+    add(CodedFrame(rng, "short t=12 root in shortened range", "short_8_9",
                     positions=[100], virtual=[LANES * 40 + 77, 16000]))
     add(bypass_frame(rng, "short bypass", True))
-    add(coded_frame(rng, "short t field 15 taken as 12", "short_1_2", 12, t_field=15))
+    add(CodedFrame(rng, "short t field 15 taken as 12", "short_1_2", 12, t_field=15))
 
     # back-to-back mix
     names = list(CODES)
@@ -183,7 +211,7 @@ def build_frames(rng):
         code = names[int(rng.integers(0, len(names)))]
         t = CODES[code][2]
         count = int(rng.integers(0, t + 1))
-        add(coded_frame(rng, f"mixed {index} {code} {count} errors", code, count))
+        add(CodedFrame(rng, f"mixed {index} {code} {count} errors", code, count))
     return frames
 
 
@@ -215,6 +243,12 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     frames = build_frames(rng)
+    for key in sorted({frame.code_key for frame in frames if isinstance(frame, CodedFrame)}):
+        bch = bch_code(*key)
+        frames = [frame.finish(bch) if isinstance(frame, CodedFrame) and frame.code_key == key else frame
+                  for frame in frames]
+        del bch
+        gc.collect()
     with open(args.out, "w") as out:
         write(frames, out)
     for index, frame in enumerate(frames):
