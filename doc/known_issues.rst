@@ -135,10 +135,6 @@ These do not fail a test today.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
-- The BCH bench's vector generator (``dv/unit/bch/bch_vectors.py``) grew to
-  17 GB and was stopped by the out-of-memory killer on the shared 23 GiB
-  machine, so ``make test-bch`` and the BCH rows of ``make mutants`` could not
-  run there while other jobs held memory.
 
 Missed targets
 --------------
