@@ -455,8 +455,9 @@ offset  name             access  reset      fields
 0x068   NEXT_INDEX       RO      0          [15:0] index of the stream's next frame
 0x100   FRAMES_IN        RO      0          frames admitted
 0x104   FRAMES_OUT       RO      0          records completed
-0x108   ITERATIONS       RO      0          sum of completed iterations
-0x10C   NONCONVERGED     RO      0          frames not stopped as converged
+0x108   ITERATIONS       RO      0          sum of ITERATIONS of records with
+                                            STOP 0, 1 or 2
+0x10C   NONCONVERGED     RO      0          records with STOP 1 or 2
 0x110   BCH_CORRECTED    RO      0          sum of corrected bits of frames that
                                             did not fail
 0x114   BCH_FAILED       RO      0          frames with BCH failure
@@ -464,6 +465,11 @@ offset  name             access  reset      fields
 0x11C   RECORDS_LOST     RO      0          records with a write error
 0x120   DROPS            RO      0          0x120 + 4 * cause, one counter a cause
 ======  ===============  ======  =========  ========================================
+
+NONCONVERGED counts the records whose stop reason is cap or budget (STOP 1
+or 2), that is frames that the decoder ran and that did not converge. Bypass
+frames and frames with a non-zero error code (STOP 3) are never counted in
+NONCONVERGED or ITERATIONS.
 
 Drop causes: 0 NO_SLOT, 1 QUOTA, 2 UNMAPPED, 3 PAUSED, 4 EARLY_START,
 5 OVERFLOW, 6 GAP, 7 SAT_RESET, 8 DISABLED (stream not enabled for satellite).

@@ -113,8 +113,6 @@ These do not fail a test today.
 - The satellite FIFO can be filled from the ports only by stopping the core
   clock, so ``sat_overflow_loss`` is the only top-level test of OVERFLOW and
   runs outside the stated clock rates.
-- Whether NONCONVERGED counts bypass frames and frames with an error code
-  (both report STOP 3) is not stated, so no test checks it for them.
 - The random mixes never filled the pool, so no satellite frame was dropped
   there and their check that each missing frame is counted was not reached.
 - A top-level monitor once counted one APP-memory write per converged frame

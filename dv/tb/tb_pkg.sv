@@ -81,6 +81,12 @@ package tb_pkg;
   localparam int unsigned DROP_DISABLED = 8;
   localparam int unsigned DROP_CAUSES = 9;
 
+  // stop reasons of status word 1
+  localparam logic [1:0] STOP_CONVERGED = 2'd0;
+  localparam logic [1:0] STOP_CAP = 2'd1;
+  localparam logic [1:0] STOP_BUDGET = 2'd2;
+  localparam logic [1:0] STOP_NONE = 2'd3;
+
   localparam int unsigned RECORD_BYTES = 8192;
   localparam int unsigned DESC_ENTRY_BYTES = 32;
   localparam int unsigned CODE_SLOTS = 32;
@@ -115,6 +121,16 @@ package tb_pkg;
 
   function automatic int unsigned desc_reg(int unsigned entry);
     return 'h10000 + 4 * entry;
+  endfunction
+
+  // what a record adds to ITERATIONS and NONCONVERGED; bypass and error
+  // records carry STOP_NONE and add nothing
+  function automatic int unsigned record_iterations(logic [31:0] status1);
+    return status1[9:8] == STOP_NONE ? 0 : 32'(status1[7:0]);
+  endfunction
+
+  function automatic bit record_nonconverged(logic [31:0] status1);
+    return status1[9:8] == STOP_CAP || status1[9:8] == STOP_BUDGET;
   endfunction
 
   // pass and fail bookkeeping

@@ -589,8 +589,8 @@
     end
     foreach (frames[n]) begin
       logic [31:0] status1 = u_score.expected[u_score.key(frames[n].stream, frames[n].index)][1];
-      iterations[frames[n].stream] += 64'(status1[7:0]);
-      if (status1[9:8] != 2'd0) nonconverged[frames[n].stream]++;
+      iterations[frames[n].stream] += 64'(record_iterations(status1));
+      if (record_nonconverged(status1)) nonconverged[frames[n].stream]++;
     end
     for (int unsigned s = 0; s < STREAMS; s++) begin
       if (frames_of(s) == 0) continue;

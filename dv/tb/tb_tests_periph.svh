@@ -567,8 +567,8 @@
     int unsigned errors = 0;
     foreach (indices[n]) begin
       logic [31:0] result = expected_word(stream, indices[n], 1);
-      iterations += 32'(result[7:0]);
-      if (result[9:8] != 2'd0) nonconverged++;
+      iterations += record_iterations(result);
+      if (record_nonconverged(result)) nonconverged++;
       if (result[14]) failed++;
       else corrected += 32'(result[13:10]);
       if (result[19:16] != 4'd0) errors++;
@@ -603,8 +603,9 @@
     wait_drop(frames[frame].stream, cause, count, ok);
   endtask
 
-  // decoded frames of every outcome on a memory stream and satellite drops
-  // of six causes, then every counter against the model's results
+  // decoded frames of every outcome, a table error and a bypass frame on a
+  // memory stream and satellite drops of six causes, then every counter
+  // against the model's results
   task automatic test_stats();
     bit ok;
     int memory[$];
@@ -614,21 +615,23 @@
     int unsigned drops[DROP_CAUSES];
     int unsigned unmapped = 127;
     logic [31:0] frames_in;
+    logic [31:0] error_status;
+    logic [31:0] bypass_status;
     start_case("top_periph_stats", 8, ok);
     if (!ok) return;
-    pick_frames(0, 7, memory, ok);
+    pick_frames(0, 9, memory, ok);
     if (!ok) return;
     pick_frames(1, 13, sat, ok);
     if (!ok) return;
     u_axil.reg_write(REG_SAT_GAP_TIMEOUT, 32'd3000);
     u_sat.max_gap = 1;
 
-    // memory frames run beside the satellite steps
-    foreach (memory[n]) begin
+    // memory frames run beside the satellite steps, all but the bypass one
+    for (int unsigned n = 0; n < 8; n++) begin
       u_score.expect_record(0, frames[memory[n]].index);
       memory_indices.push_back(frames[memory[n]].index);
     end
-    foreach (memory[n]) begin
+    for (int unsigned n = 0; n < 8; n++) begin
       post_memory_frame(memory[n], ok);
       if (!ok) return;
     end
@@ -648,9 +651,22 @@
     drain_stream(1, 1'b1);
     wait_stream_idle(1, 400, ok);
 
+    // bypass once the decoded frames are out
+    collect_or_report(FRAME_CYCLES * 8, ok);
+    if (!ok) return;
+    wait_stream_idle(0, 40000, ok);
+    set_stream_ctrl(0, SCTRL_ENABLE | SCTRL_BYPASS);
+    u_score.expect_record(0, frames[memory[8]].index);
+    memory_indices.push_back(frames[memory[8]].index);
+    post_memory_frame(memory[8], ok);
+    if (!ok) return;
+    collect_or_report(FRAME_CYCLES, ok);
+    if (!ok) return;
+    wait_stream_idle(0, 400, ok);
+    set_stream_ctrl(0, SCTRL_ENABLE);
+
     // quota: four short frames fill one normal slot behind a full ring, the
     // fifth would need a second slot
-    wait_stream_idle(0, 40000, ok);
     u_axil.reg_write(stream_reg(1, SC_QUOTA), 1);
     u_axil.reg_write(stream_reg(1, SC_OUT_SIZE), 0);
     for (int unsigned n = 4; n < 8; n++) begin
@@ -682,9 +698,15 @@
     if (!ok) return;
     wait_idle(400, ok);
 
+    // the counted frames include a table error and a bypass frame
+    error_status = expected_word(0, frames[memory[7]].index, 1);
+    bypass_status = expected_word(0, frames[memory[8]].index, 0);
+    tb_check(error_status[19:16] != 4'd0 && error_status[9:8] == STOP_NONE,
+             "stream 0 frame 7 of the case must end with an error code");
+    tb_check(bypass_status[27] == 1'b1, "stream 0 frame 8 of the case must be a bypass frame");
     check_record_totals(0, memory_indices);
     check_record_totals(1, sat_indices);
-    u_axil.reg_check(stream_reg(0, SC_FRAMES_IN), memory.size());
+    u_axil.reg_check(stream_reg(0, SC_FRAMES_IN), memory_indices.size());
     // the early-start and gap frames were admitted before they were dropped
     read_reg(stream_reg(1, SC_FRAMES_IN), frames_in);
     tb_check_eq(64'(frames_in), 64'(sat_indices.size() + 2), "stream 1 FRAMES_IN");

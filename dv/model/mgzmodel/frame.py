@@ -126,3 +126,35 @@ def record_words(frame, outcome):
     """Status and payload of the record as 32-bit words, up to its last written beat."""
     payload = [] if outcome.error else payload_words(outcome.payload)
     return status_words(frame, outcome) + payload
+
+
+COUNTER_NAMES = ("FRAMES_OUT", "ITERATIONS", "NONCONVERGED", "BCH_CORRECTED", "BCH_FAILED", "FRAME_ERRORS")
+
+
+def counter_steps(words):
+    """What one record adds to its stream's counters, from its status words.
+
+    Only frames that the decoder ran to a stop (STOP 0, 1 or 2) add to
+    ITERATIONS, and only those stopped at the cap or the budget to
+    NONCONVERGED. Bypass and error records carry STOP 3 and add to neither."""
+    status = words[1]
+    stop = (status >> 8) & 3
+    decoded = stop != ldpc.STOP_NONE
+    failed = (status >> 14) & 1
+    return {
+        "FRAMES_OUT": 1,
+        "ITERATIONS": status & 0xFF if decoded else 0,
+        "NONCONVERGED": int(stop in (ldpc.STOP_CAP, ldpc.STOP_BUDGET)),
+        "BCH_CORRECTED": 0 if failed else (status >> 10) & 0xF,
+        "BCH_FAILED": failed,
+        "FRAME_ERRORS": int(((status >> 16) & 0xF) != ERR_NONE),
+    }
+
+
+def stream_counters(records):
+    """Counter totals of a stream over its records' status words."""
+    totals = dict.fromkeys(COUNTER_NAMES, 0)
+    for words in records:
+        for name, step in counter_steps(words).items():
+            totals[name] += step
+    return totals

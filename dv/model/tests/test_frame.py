@@ -87,3 +87,23 @@ def test_unserved_table_set_record(code_by_name, bch_by_name, rng):
     assert outcome.error == frame.ERR_TABLE
     words = frame.record_words(item, outcome)
     assert words == [5 | (2 << 16) | (1 << 19) | (12 << 20) | (1 << 28), (ldpc.STOP_NONE << 8) | (frame.ERR_TABLE << 16), 0, 0]
+
+
+def test_stream_counters(code_by_name, bch_by_name, rng):
+    code = code_by_name("short_1_2")
+    bch = bch_by_name("short_1_2")
+    easy, _, _ = make_frame(code, bch, rng, 6.0)
+    hard, _, _ = make_frame(code, bch, rng, -1.0, cap=3)
+    bypass, _, _ = make_frame(code, bch, rng, 6.0, bypass=True)
+    broken = frame.Frame(stream=3, index=80, code=code, tables=easy.tables, cells=easy.cells[:-1], noise_scale=1)
+    outcomes = [frame.run(item, bch) for item in (easy, hard, bypass, broken)]
+    assert outcomes[0].stop == ldpc.STOP_CONVERGED and outcomes[1].stop == ldpc.STOP_CAP
+    records = [frame.record_words(item, outcome) for item, outcome in zip((easy, hard, bypass, broken), outcomes)]
+    totals = frame.stream_counters(records)
+    assert totals["FRAMES_OUT"] == 4
+    assert totals["ITERATIONS"] == outcomes[0].iterations + 3
+    # cap and budget stops only; bypass and error records carry STOP 3
+    assert totals["NONCONVERGED"] == 1
+    assert totals["FRAME_ERRORS"] == 1
+    assert frame.counter_steps([0, (5 << 0) | (ldpc.STOP_NONE << 8) | (frame.ERR_TABLE << 16), 0, 0])["ITERATIONS"] == 0
+    assert frame.counter_steps([0, ldpc.STOP_BUDGET << 8, 0, 0])["NONCONVERGED"] == 1

@@ -34,7 +34,8 @@ Every case in that folder is generated. The ones written with the model are:
 The `top_*` cases were added for the top-level testbench in the same format.
 Among them, `top_periph_*` serve the pause, flush, bypass, readback, statistics
 and error tests (`top_periph_flush` has one frame that runs to its cap of 40
-and `top_periph_stats` two that stop at their cap of 30 with a BCH failure),
+and `top_periph_stats` two that stop at their cap of 30 with a BCH failure,
+then a TABLE error and a bypass frame on the memory stream),
 and `top_random_<seed>_<build>` hold 50 frames each drawn by `random_frames`
 over every stream of the small (2) or large (8) build.
 `summary.txt` of each generated folder gives the model's iterations, stop
@@ -67,7 +68,17 @@ dropped as UNMAPPED, not refused, and no case contains one.
 
 ## Totals and the throughput case
 
-The last lines of `summary.txt` are, for each code, then for the case:
+After the frame lines, `summary.txt` gives each stream's record counters
+of doc/interface.rst as they read when every frame of the case writes its
+record (`frame.stream_counters`). ITERATIONS adds up the records with STOP 0,
+1 or 2 and NONCONVERGED counts those with STOP 1 or 2, so bypass and error
+records add to neither:
+
+```
+stream 0 frames_out 9 iterations 98 nonconverged 2 bch_corrected 17 bch_failed 3 frame_errors 1
+```
+
+The last lines are, for each code, then for the case:
 
 ```
 code normal_3_4 frames 40 iterations 471 circulants per iteration 630 circulants 296730
