@@ -79,6 +79,10 @@ the small top
 ``make mutants-equiv`` and the unit-bench part of ``make coverage`` were not
 timed here. Before the top-level tests of the large build joined ``make
 test``, lint, test, elab and the mutants took about 25 minutes on 8 cores.
+The top-level test ``random_full``, added after these times were taken, ran
+in 40 s in the small build (466,678 core cycles) and 69 s in the large build
+(293,652 core cycles), the simulator's build included, with a load average
+near 20 (``make test-top-random_full``, with ``TB_CONFIG=large``).
 The steps timed here add about 20 minutes to CI on two cores. Whether the
 whole of ``.ci/run`` stays within 120 minutes on two cores was not measured.
 

@@ -26,6 +26,8 @@
   int unsigned records_seen[STREAMS];
   // ring positions whose record write is made to fail
   bit lost_position[STREAMS][int unsigned];
+  // core cycle at which each memory frame's descriptor was handed over
+  longint unsigned desc_posted_at[int unsigned];
 
   localparam logic [AXI_ADDR_W-1:0] DESC_AREA = 40'h01_0000_0000;
   localparam logic [AXI_ADDR_W-1:0] CELL_AREA = 40'h02_0000_0000;
@@ -274,6 +276,7 @@
     u_mem.write_word(entry + 28, 0);
     desc_wr[stream] = (desc_wr[stream] + 1) % desc_size[stream];
     u_axil.reg_write(stream_reg(stream, SC_DESC_WR), desc_wr[stream]);
+    desc_posted_at[frame] = core_cycles;
   endtask
 
   // queue a satellite frame; cell_limit 0 sends it whole

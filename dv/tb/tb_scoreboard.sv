@@ -19,6 +19,9 @@ module tb_scoreboard #(
   bit optional[int unsigned];
   int unsigned optional_skipped[STREAMS];
 
+  // indices of the records taken, by stream
+  int unsigned taken[STREAMS][$];
+
   int dump_fd = 0;
 
   // status fields of the records taken from the output rings
@@ -50,6 +53,7 @@ module tb_scoreboard #(
     optional.delete();
     foreach (expected_order[s]) expected_order[s].delete();
     foreach (optional_skipped[s]) optional_skipped[s] = 0;
+    foreach (taken[s]) taken[s].delete();
   endfunction
 
   // one 32-bit hex word a line, # lines skipped
@@ -228,6 +232,7 @@ module tb_scoreboard #(
       tb_error($sformatf("stream %0d index %0d: no expected record loaded", stream, index));
       return;
     end
+    taken[stream].push_back(index);
     want = expected[key(stream, index)];
     if (seen.size() != want.size()) begin
       tb_error($sformatf("stream %0d index %0d: %0d words compared, %0d expected", stream, index,

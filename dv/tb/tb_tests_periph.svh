@@ -926,6 +926,168 @@
     tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
   endtask
 
+  // pool filled
+
+  // cycles between the end of one memory frame's cell reads (or its
+  // descriptor, if later) and the next frame's first cell read, beyond which
+  // the frame counts as having waited for a slot; back to back the gap is
+  // the 65 header and table cycles plus memory latency
+  localparam longint unsigned SLOT_WAIT_CYCLES = 4000;
+
+  // first and last cell read address handshake of each frame's buffer
+  bit cell_reads_watched = 1'b0;
+  longint unsigned cell_read_first[int unsigned];
+  longint unsigned cell_read_last[int unsigned];
+
+  always @(posedge clk) begin
+    if (cell_reads_watched && m_axi_arvalid && m_axi_arready && m_axi_araddr >= CELL_AREA &&
+        m_axi_araddr < CELL_AREA + CELL_BUFFER_STRIDE * AXI_ADDR_W'(frames.size())) begin
+      automatic int unsigned frame = int'((m_axi_araddr - CELL_AREA) / CELL_BUFFER_STRIDE);
+      if (!cell_read_first.exists(frame)) cell_read_first[frame] = core_cycles;
+      cell_read_last[frame] = core_cycles;
+    end
+  end
+
+  // memory frames whose cells were read long after the lane was free and
+  // their descriptor was posted
+  task automatic count_slot_waits(output int unsigned waited);
+    int order[$];
+    longint unsigned longest = 0;
+    waited = 0;
+    foreach (frames[n]) begin
+      int at;
+      if (frames[n].lane != 0) continue;
+      if (!cell_read_first.exists(n) || !desc_posted_at.exists(n)) begin
+        tb_error($sformatf("memory frame %0d: no cell read or descriptor seen", n));
+        continue;
+      end
+      at = order.size();
+      while (at > 0 && cell_read_first[order[at-1]] > cell_read_first[n]) at--;
+      order.insert(at, n);
+    end
+    foreach (order[k]) begin
+      longint unsigned free_at = desc_posted_at[order[k]];
+      longint unsigned gap;
+      if (k != 0 && cell_read_last[order[k-1]] > free_at) free_at = cell_read_last[order[k-1]];
+      gap = cell_read_first[order[k]] > free_at ? cell_read_first[order[k]] - free_at : 0;
+      if (gap > longest) longest = gap;
+      if (gap > SLOT_WAIT_CYCLES) waited++;
+    end
+    tb_info($sformatf("%0d of %0d memory frames waited over %0d cycles for a slot, longest %0d",
+                      waited, order.size(), SLOT_WAIT_CYCLES, longest));
+  endtask
+
+  // wait until the memory streams have had count frames admitted
+  task automatic wait_memory_admitted(input int unsigned count, output bit ok);
+    longint unsigned start = core_cycles;
+    ok = 1'b0;
+    while (core_cycles - start < FRAME_CYCLES) begin
+      int unsigned admitted = 0;
+      logic [31:0] data;
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        int frame = frame_number(s, 0);
+        if (frame < 0 || frames[frame].lane != 0) continue;
+        read_reg(stream_reg(s, SC_FRAMES_IN), data);
+        admitted += 32'(data);
+      end
+      if (admitted >= count) begin
+        ok = 1'b1;
+        break;
+      end
+      repeat (200) @(posedge clk);
+    end
+    if (!ok) tb_error($sformatf("the memory streams never had %0d frames admitted", count));
+  endtask
+
+  // every stream and both lanes at full load with frames that take many
+  // iterations, so satellite frames find no slot and memory frames wait;
+  // each missing satellite frame must be one NO_SLOT or QUOTA drop that
+  // spent its index
+  task automatic test_random_full();
+    bit ok;
+    bit ok_memory;
+    bit ok_sat;
+    string case_name = $sformatf("top_random_full_%s", STREAMS == 8 ? "large" : "small");
+    int unsigned no_slot_total = 0;
+    int unsigned drop_total = 0;
+    int unsigned waited;
+    logic [31:0] no_slot;
+    logic [31:0] quota;
+    start_case(case_name, 8, ok);
+    if (!ok) return;
+    u_mem.set_random(60, 1, 80, 1'b1);
+    u_axil.max_delay = 3;
+    u_sat.max_gap = 0;
+    foreach (frames[n]) begin
+      if (frames[n].lane == 1) u_score.expect_optional(frames[n].stream, frames[n].index);
+      else u_score.expect_record(frames[n].stream, frames[n].index);
+    end
+    cell_read_first.delete();
+    cell_read_last.delete();
+    desc_posted_at.delete();
+    cell_reads_watched = 1'b1;
+    periph_offering = 1'b1;
+    fork
+      begin
+        // The satellite lane starts once the memory lane holds all but one
+        // slot. Otherwise a satellite stream takes two of the three slots of
+        // the small build at once and each later frame finds it at its
+        // quota, so none is dropped as NO_SLOT.
+        fork
+          offer_lane(0, ok_memory);
+          begin
+            wait_memory_admitted(SLOTS - 1, ok_sat);
+            if (ok_sat) offer_lane(1, ok_sat);
+          end
+        join
+        if (ok_sat) wait_sat_sent(32'(FRAME_CYCLES) * 40, ok_sat);
+        periph_offering = 1'b0;
+      end
+      collect_while(FRAME_CYCLES * frames.size(), ok);
+    join
+    cell_reads_watched = 1'b0;
+    if (!ok || !ok_memory || !ok_sat) begin
+      for (int unsigned s = 0; s < STREAMS; s++) report_stream(s);
+      return;
+    end
+    wait_idle(4000, ok);
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      if (out_size[s] != 0) drain_stream(s, 1'b1);
+      u_score.close_optional(s);
+    end
+
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      int unsigned skipped = u_score.optional_skipped[s];
+      if (frames_of(s) == 0) continue;
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), no_slot);
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), quota);
+      tb_info($sformatf("stream %0d: %0d of %0d frames missing, NO_SLOT %0d, QUOTA %0d", s,
+                        skipped, frames_of(s), no_slot, quota));
+      tb_check_eq(64'(no_slot) + 64'(quota), 64'(skipped),
+                  $sformatf("stream %0d NO_SLOT and QUOTA drops against frames missing", s));
+      for (int unsigned cause = DROP_UNMAPPED; cause < DROP_CAUSES; cause++) begin
+        u_axil.reg_check(stream_reg(s, SC_DROPS + 4 * cause), 0);
+      end
+      no_slot_total += 32'(no_slot);
+      drop_total += 32'(no_slot) + 32'(quota);
+      u_axil.reg_check(stream_reg(s, SC_FRAMES_IN), frames_of(s) - skipped);
+      u_axil.reg_check(stream_reg(s, SC_NEXT_INDEX), frames_of(s), 32'hFFFF);
+      u_axil.reg_check(stream_reg(s, SC_OUT_WR), out_rd[s]);
+      check_record_totals(s, u_score.taken[s]);
+    end
+    if (drop_total != 0) begin
+      u_axil.reg_check(REG_ERR_CAUSE, 32'h1 << ERRB_SAT_DROP, 32'h1 << ERRB_SAT_DROP);
+    end
+
+    // the case must reach a full pool
+    tb_check(no_slot_total != 0, "no satellite frame was dropped for want of a slot");
+    count_slot_waits(waited);
+    tb_check(waited != 0, "no memory frame waited for a slot");
+    tb_info($sformatf("memory: %0d read bursts, %0d write bursts", u_mem.read_bursts,
+                      u_mem.write_bursts));
+    tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
+  endtask
+
   // satellite loss accounting
 
   // the core clock stops while the satellite port sends: the first frame
@@ -990,6 +1152,7 @@
       "random_a": test_random("a");
       "random_b": test_random("b");
       "random_c": test_random("c");
+      "random_full": test_random_full();
       "powerup_a", "powerup_b", "powerup_c": test_case_frames("top_mixed");
       "sat_overflow_loss": test_sat_overflow_loss();
       default: found = 1'b0;

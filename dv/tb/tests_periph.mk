@@ -9,6 +9,7 @@ TOP_TESTS += \
 	random_a \
 	random_b \
 	random_c \
+	random_full \
 	powerup_a \
 	powerup_b \
 	powerup_c \
