@@ -38,6 +38,10 @@ and `top_periph_stats` two that stop at their cap of 30 with a BCH failure,
 then a TABLE error and a bypass frame on the memory stream),
 and `top_random_<seed>_<build>` hold 50 frames each drawn by `random_frames`
 over every stream of the small (2) or large (8) build.
+`top_random_full_<build>` draws 16 (small) or 32 (large) frames the same way
+from three hard modes of 4096-QAM (normal rate 3/4 and 9/10, short rate 3/4,
+near their thresholds), which take 10 to 30 iterations in the model with CAP
+and BUDGET at 30, so that the pool fills.
 `summary.txt` of each generated folder gives the model's iterations, stop
 reason, BCH result and error code of every frame, then the totals (see
 below).
