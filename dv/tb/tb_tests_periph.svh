@@ -1011,6 +1011,7 @@
     int unsigned no_slot_total = 0;
     int unsigned drop_total = 0;
     int unsigned waited;
+    int unsigned taken[$];
     logic [31:0] no_slot;
     logic [31:0] quota;
     start_case(case_name, 8, ok);
@@ -1073,7 +1074,8 @@
       u_axil.reg_check(stream_reg(s, SC_FRAMES_IN), frames_of(s) - skipped);
       u_axil.reg_check(stream_reg(s, SC_NEXT_INDEX), frames_of(s), 32'hFFFF);
       u_axil.reg_check(stream_reg(s, SC_OUT_WR), out_rd[s]);
-      check_record_totals(s, u_score.taken[s]);
+      taken = u_score.taken[s];
+      check_record_totals(s, taken);
     end
     if (drop_total != 0) begin
       u_axil.reg_check(REG_ERR_CAUSE, 32'h1 << ERRB_SAT_DROP, 32'h1 << ERRB_SAT_DROP);
