@@ -124,11 +124,11 @@ These do not fail a test today.
 - The satellite FIFO can be filled from the ports only by stopping the core
   clock, so ``sat_overflow_loss`` is the only top-level test of OVERFLOW and
   runs outside the stated clock rates.
-- When a satellite frame finds no free slot and its stream at its quota, the
-  specification does not say whether it is counted as NO_SLOT or QUOTA, so
-  the random mixes accept either for a missing frame. In the small build a
-  satellite stream that holds two of the three slots gets QUOTA drops only,
-  so ``random_full`` starts the satellite lane once the memory lane holds two
+- The random mixes do not follow each stream's slot count, so they accept
+  either NO_SLOT or QUOTA for a missing satellite frame rather than the one
+  cause that :doc:`interface` gives. In the small build a satellite stream
+  that holds two of the three slots gets QUOTA drops only, so
+  ``random_full`` starts the satellite lane once the memory lane holds two
   slots, to reach NO_SLOT there.
 - A top-level monitor once counted one APP-memory write per converged frame
   beyond the frame's committed hard-decision writes, which would mean that a
