@@ -168,9 +168,9 @@ Otherwise its cells are discarded up to the next frame start and it is
 counted by the first cause that applies, in this order: UNMAPPED (invalid map
 entry, invalid code-slot header, or a table set whose BITS is outside 2 to 12
 or does not divide N), DISABLED (CTRL.ENABLE 0, stream disabled or SOURCE
-memory), PAUSED, QUOTA, then NO_SLOT. QUOTA applies when the stream already
-holds its quota of normal slots and a short frame finds no free quarter in a
-slot of its own, even if no slot is free either. Its frame index is spent in
+memory), PAUSED, QUOTA, then NO_SLOT. QUOTA applies whenever the stream already
+holds its quota of normal slots, even if no slot is free either, unless the
+frame is a short frame that fits a free quarter of a slot the stream holds. Its frame index is spent in
 every case, so software sees the gap.
 
 A frame in assembly is dropped in the same way when a new frame start arrives
