@@ -164,14 +164,14 @@ When a frame-start cell reaches the head of the satellite FIFO, the MODCOD map
 entry for ``tuser[7:1]`` gives a code slot and a table set. The frame is
 admitted if the entry is valid, the stream is enabled with SOURCE satellite,
 not paused, below its slot quota and a slot of the frame's size is free.
-Otherwise its cells are discarded up to the next frame start and it is
-counted by the first cause that applies, in this order: UNMAPPED (invalid map
-entry, invalid code-slot header, or a table set whose BITS is outside 2 to 12
-or does not divide N), DISABLED (CTRL.ENABLE 0, stream disabled or SOURCE
-memory), PAUSED, QUOTA, then NO_SLOT. QUOTA applies whenever the stream already
-holds its quota of normal slots, even if no slot is free either, unless the
-frame is a short frame that fits a free quarter of a slot the stream holds. Its frame index is spent in
-every case, so software sees the gap.
+Otherwise its cells are discarded up to the next frame start and it is counted
+by the first cause that applies, in this order: UNMAPPED (invalid map entry,
+invalid code-slot header, or a table set whose BITS is outside 2 to 12 or does
+not divide N), DISABLED (CTRL.ENABLE 0, stream disabled or SOURCE memory),
+PAUSED, QUOTA, then NO_SLOT. QUOTA applies whenever the stream already holds
+its quota of normal slots, even if no slot is free either, unless the frame is
+a short frame that fits a free quarter of a slot the stream holds. Its frame
+index is spent in every case, so software sees the gap.
 
 A frame in assembly is dropped in the same way when a new frame start arrives
 before its last cell (EARLY_START), when the FIFO overflows (OVERFLOW), when
