@@ -140,6 +140,7 @@ module mgz_sat_lane_miter
       (u_original.count_q == u_mutant.count_q) &&
       (u_original.cause_q == u_mutant.cause_q) &&
       (u_original.discard_after_q == u_mutant.discard_after_q) &&
+      (u_original.gap_timeout_q == u_mutant.gap_timeout_q) &&
       ((u_original.request_q == u_mutant.request_q) || original.idle);
 
   helper_common :
