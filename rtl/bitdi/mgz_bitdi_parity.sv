@@ -69,8 +69,8 @@ module mgz_bitdi_parity
     logic [3:0] block;
   } source_t;
 
-  // frame constants, taken at the frame's first parity llr; a frame's parity
-  // waits until the one before it has left, so one copy serves
+  // frame constants, taken at the frame's first parity llr, or when the
+  // previous frame of the lane has drained if that is later; one copy serves
   typedef struct packed {
     logic [SUBSLOT_W-1:0] subslot;
     logic [GROUP_W-1:0] k_groups;
@@ -147,8 +147,39 @@ module mgz_bitdi_parity
     frame_next.held_group = GROUP_W'(second_group);
   end
 
+  // a column-row frame whose streams start while the previous frame drains
+  // takes its constants and readers when the drain ends
+  logic [STREAMS-1:0] first_fire;
+  logic [STREAMS-1:0] begun;
+  logic [STREAMS-1:0] start_late_q;
+  logic [STREAMS-1:0] reader_start;
+  logic drain_end;
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      first_fire[s] = stream_fire[s] && !writer_q[s].started;
+      begun[s] = start_late_q[s] || first_fire[s];
+      reader_start[s] = closed_q ? drain_end && begun[s] : first_fire[s];
+    end
+  end
+
   assign frame_load = (seq_write && seq_first)
-      || (stream_fire != '0 && !writer_q[0].started && !writer_q[1].started);
+      || (!closed_q && first_fire != '0 && !writer_q[0].started && !writer_q[1].started)
+      || (drain_end && begun != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_late_q <= '0;
+    end else if (frame_start || frame_drop || drain_end) begin
+      start_late_q <= '0;
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        if (closed_q && first_fire[s]) begin
+          start_late_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +190,7 @@ module mgz_bitdi_parity
   end
 
   // a band slot is written again only after the reader has read the band that
-  // was in it, and a frame's parity waits while the frame before it drains
+  // was in it; while the frame before drains, the stream's words wait instead
   logic [CHUNK_W-1:0] guard_band[STREAMS];
   logic fill_busy_q;
   logic [1:0] fill_source_q;
@@ -171,6 +202,7 @@ module mgz_bitdi_parity
   logic [STREAMS-1:0] stream_block_q;
   logic [CHUNK_W-1:0] next_band[STREAMS];
   logic [STREAMS-1:0] next_held;
+  logic [STREAMS-1:0] wait_full;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -190,7 +222,8 @@ module mgz_bitdi_parity
       stream_block_q <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
-        stream_block_q[s] <= closed_q || frame_closed || (!next_held[s] && source_q[s].active
+        stream_block_q[s] <= wait_full[s] || (!closed_q && !frame_closed && !next_held[s]
+            && source_q[s].active
             && (CHUNK_W + 1)'(next_band[s]) >= (CHUNK_W + 1)'(guard_band[s]) + (CHUNK_W + 1)'(2));
       end
     end
@@ -275,8 +308,9 @@ module mgz_bitdi_parity
   end
 
   assign first_llrs = seq_write ? seq_llrs : (WAYS * LLR_W)'(stream_write_q[0].llr);
-  assign store_idle[0] = rows_idle[0] && !stream_write_q[0].valid && !flush_q;
-  assign store_idle[1] = rows_idle[1] && !stream_write_q[1].valid;
+  // stream writes during a drain are the next frame's and wait in the rows
+  assign store_idle[0] = rows_idle[0] && !(stream_write_q[0].valid && !closed_q) && !flush_q;
+  assign store_idle[1] = rows_idle[1] && !(stream_write_q[1].valid && !closed_q);
 
   mgz_bitdi_rows #(
       .WAYS(WAYS)
@@ -293,6 +327,8 @@ module mgz_bitdi_parity
       .in_band      (seq_write ? seq_band : stream_write_q[0].band),
       .in_held      (!seq_write && stream_write_q[0].held),
       .flush        (flush_q),
+      .hold         (closed_q),
+      .wait_full    (wait_full[0]),
       .idle         (rows_idle[0]),
       .written      (rows_written[0]),
       .rd_en        (read_enable[0]),
@@ -315,6 +351,8 @@ module mgz_bitdi_parity
       .in_band      (stream_write_q[1].band),
       .in_held      (stream_write_q[1].held),
       .flush        (1'b0),
+      .hold         (closed_q),
+      .wait_full    (wait_full[1]),
       .idle         (rows_idle[1]),
       .written      (rows_written[1]),
       .rd_en        (read_enable[1]),
@@ -393,7 +431,7 @@ module mgz_bitdi_parity
         };
       end
       for (int s = 0; s < STREAMS; s++) begin
-        if (stream_fire[s] && !writer_q[s].started && has_bands[s] && !frame_drop) begin
+        if (reader_start[s] && has_bands[s] && !frame_drop) begin
           source_q[s] <= '{
               active: 1'b1,
               all_written: 1'b0,
@@ -587,6 +625,8 @@ module mgz_bitdi_parity
   assign busy = source_q[0].active || source_q[1].active || source_q[HELD].active
       || held_pending_q || fill_busy_q || capture_q || capture_last_q || half_full_q != '0
       || store_idle != '1;
+
+  assign drain_end = closed_q && !frame_closed && !busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

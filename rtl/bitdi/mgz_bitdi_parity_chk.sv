@@ -44,13 +44,13 @@ bind mgz_bitdi_parity mgz_bitdi_parity_chk u_parity_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .ring_write  ({
-      u_second.write_q[1].valid && !u_second.write_q[1].held
-          || u_second.write_q[0].valid && !u_second.write_q[0].held,
-      u_first.write_q[1].valid && !u_first.write_q[1].held
-          || u_first.write_q[0].valid && !u_first.write_q[0].held
+      u_second.land[1].valid && !u_second.land[1].held
+          || u_second.land[0].valid && !u_second.land[0].held,
+      u_first.land[1].valid && !u_first.land[1].held
+          || u_first.land[0].valid && !u_first.land[0].held
     }),
-    .write_band_0(u_first.write_q[1].valid ? u_first.write_q[1].band : u_first.write_q[0].band),
-    .write_band_1(u_second.write_q[1].valid ? u_second.write_q[1].band : u_second.write_q[0].band),
+    .write_band_0(u_first.land[1].valid ? u_first.land[1].band : u_first.land[0].band),
+    .write_band_1(u_second.land[1].valid ? u_second.land[1].band : u_second.land[0].band),
     .reading     ({
       source_q[1].active && !source_q[1].all_written, source_q[0].active && !source_q[0].all_written
     }),

@@ -8,7 +8,9 @@ module mgz_bitdi_rows
     localparam int unsigned ADDR_W       = $clog2(DEPTH),
     localparam int unsigned LANE_INDEX_W = $clog2(CHUNK_LANES),
     localparam int unsigned COUNT_W      = $clog2(WAYS + 1),
-    localparam int unsigned POSITION_W   = 13
+    localparam int unsigned POSITION_W   = 13,
+    localparam int unsigned WAIT_DEPTH   = 16,
+    localparam int unsigned WAIT_LIMIT   = 12
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +24,8 @@ module mgz_bitdi_rows
     input logic [CHUNK_W-1:0] in_band,
     input logic in_held,
     input logic flush,
+    input logic hold,
+    output logic wait_full,
     output logic idle,
     output logic [POSITION_W-1:0] written,
     input logic [1:0] rd_en,
@@ -57,11 +61,21 @@ module mgz_bitdi_rows
   // a completed word on its way to a bank
   typedef struct packed {
     logic valid;
+    logic defer;
     logic [LANE_INDEX_W-1:0] lane;
     logic [CHUNK_W-1:0] band;
     logic [3:0] word;
     logic held;
   } write_t;
+
+  // a word waiting for the previous frame's reader, without its valid bit
+  typedef struct packed {
+    logic [LANE_INDEX_W-1:0] lane;
+    logic [CHUNK_W-1:0] band;
+    logic [3:0] word;
+    logic held;
+    logic [WORD_W-1:0] data;
+  } waiting_t;
 
   stage_t stage_q;
   logic [WORD_W-1:0] stage_data_q;
@@ -116,10 +130,20 @@ module mgz_bitdi_rows
       write_q[0].valid <= 1'b0;
       write_q[1].valid <= 1'b0;
       if (clear) begin
+        // the next frame's start can meet the close's flush, which still goes
         stage_q <= '0;
+        if (flush && stage_q.valid) begin
+          write_q[0].valid <= 1'b1;
+          write_q[0].defer <= 1'b0;
+          write_q[0].lane <= stage_q.lane;
+          write_q[0].band <= stage_q.band;
+          write_q[0].word <= stage_q.word;
+          write_q[0].held <= stage_q.held;
+        end
       end else if (in_valid) begin
         if (complete_first) begin
           write_q[0].valid <= 1'b1;
+          write_q[0].defer <= hold;
           write_q[0].lane <= in_lane;
           write_q[0].band <= in_band;
           write_q[0].word <= word;
@@ -127,6 +151,7 @@ module mgz_bitdi_rows
         end
         if (complete_second) begin
           write_q[1].valid <= 1'b1;
+          write_q[1].defer <= hold;
           write_q[1].lane <= in_lane;
           write_q[1].band <= in_band;
           write_q[1].word <= word + 1'b1;
@@ -154,6 +179,7 @@ module mgz_bitdi_rows
         // a stream that stops inside a word writes its part of it
         stage_q.valid <= 1'b0;
         write_q[0].valid <= 1'b1;
+        write_q[0].defer <= 1'b0;
         write_q[0].lane <= stage_q.lane;
         write_q[0].band <= stage_q.band;
         write_q[0].word <= stage_q.word;
@@ -178,6 +204,104 @@ module mgz_bitdi_rows
     end
   end
 
+  // A word of the lane's next frame that completes while the previous frame's
+  // reader still drains waits here, and so does every word behind it, so
+  // words land in order. Only column-row streams defer, one word a cycle.
+  logic wait_push;
+  logic wait_pop;
+  logic wait_empty;
+  logic [$clog2(WAIT_DEPTH+1)-1:0] wait_count_q;
+  logic [$clog2(WAIT_DEPTH)-1:0] wait_write_q;
+  logic [$clog2(WAIT_DEPTH)-1:0] wait_read_q;
+  logic [$clog2(WAIT_DEPTH)-1:0] wait_read_next;
+  logic wait_bypass_q;
+  waiting_t wait_bypass_data_q;
+  waiting_t wait_in;
+  waiting_t wait_ram_data;
+  waiting_t wait_head;
+  logic direct;
+
+  assign wait_empty = wait_count_q == '0;
+  assign wait_push = write_q[0].valid && ((write_q[0].defer && hold) || !wait_empty);
+  assign wait_pop = !wait_empty && !hold;
+  assign wait_read_next = wait_pop ? wait_read_q + 1'b1 : wait_read_q;
+  assign direct = wait_empty && !(write_q[0].defer && hold);
+  assign wait_full = wait_count_q >= ($clog2(WAIT_DEPTH+1))'(WAIT_LIMIT);
+
+  always_comb begin
+    wait_in.lane = write_q[0].lane;
+    wait_in.band = write_q[0].band;
+    wait_in.word = write_q[0].word;
+    wait_in.held = write_q[0].held;
+    wait_in.data = write_data_q[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q <= '0;
+      wait_write_q <= '0;
+      wait_read_q <= '0;
+      wait_bypass_q <= 1'b0;
+    end else if (clear) begin
+      wait_count_q <= '0;
+      wait_write_q <= '0;
+      wait_read_q <= '0;
+      wait_bypass_q <= 1'b0;
+    end else begin
+      if (wait_push) begin
+        wait_write_q <= wait_write_q + 1'b1;
+      end
+      wait_read_q <= wait_read_next;
+      if (wait_push != wait_pop) begin
+        wait_count_q <= wait_push ? wait_count_q + 1'b1 : wait_count_q - 1'b1;
+      end
+      wait_bypass_q <= wait_push && wait_write_q == wait_read_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wait_push) begin
+      wait_bypass_data_q <= wait_in;
+    end
+  end
+
+  mgz_ram_1r1w #(
+      .DEPTH(WAIT_DEPTH),
+      .WIDTH($bits(waiting_t))
+  ) u_wait (
+      .clk    (clk),
+      .wr_en  (wait_push),
+      .wr_addr(wait_write_q),
+      .wr_data(wait_in),
+      .rd_en  (1'b1),
+      .rd_addr(wait_read_next),
+      .rd_data(wait_ram_data)
+  );
+
+  assign wait_head = wait_bypass_q ? wait_bypass_data_q : wait_ram_data;
+
+  // words landing in the banks: the waiting head, or the completed words
+  // when nothing waits
+  write_t land[2];
+  logic [WORD_W-1:0] land_data[2];
+
+  always_comb begin
+    land[0] = write_q[0];
+    land[1] = write_q[1];
+    land_data[0] = write_data_q[0];
+    land_data[1] = write_data_q[1];
+    land[0].valid = write_q[0].valid && direct;
+    land[1].valid = write_q[1].valid && direct;
+    if (wait_pop) begin
+      land[0].valid = 1'b1;
+      land[0].lane = wait_head.lane;
+      land[0].band = wait_head.band;
+      land[0].word = wait_head.word;
+      land[0].held = wait_head.held;
+      land_data[0] = wait_head.data;
+    end
+  end
+
   // word k of lane n goes to bank (n + k) mod 2, so two words completed by
   // one beat never meet in a bank
   logic [1:0] bank_write;
@@ -188,12 +312,12 @@ module mgz_bitdi_rows
     for (int b = 0; b < 2; b++) begin
       bank_write[b] = 1'b0;
       bank_addr[b]  = '0;
-      bank_data[b]  = write_data_q[0];
+      bank_data[b]  = land_data[0];
       for (int w = 0; w < 2; w++) begin
-        if (write_q[w].valid && (write_q[w].lane[0] ^ write_q[w].word[0]) == 1'(b)) begin
+        if (land[w].valid && (land[w].lane[0] ^ land[w].word[0]) == 1'(b)) begin
           bank_write[b] = 1'b1;
-          bank_addr[b]  = word_address(write_q[w].lane, write_q[w].band[0], write_q[w].word[3:1], write_q[w].held);
-          bank_data[b]  = write_data_q[w];
+          bank_addr[b]  = word_address(land[w].lane, land[w].band[0], land[w].word[3:1], land[w].held);
+          bank_data[b]  = land_data[w];
         end
       end
     end
@@ -214,20 +338,24 @@ module mgz_bitdi_rows
     );
   end
 
-  // position of the last word written, seen by the reader a cycle later
+  // position of the last word written, seen by the reader a cycle later; a
+  // draining frame's last words can land after the next frame's start, and
+  // its readers no longer need the position, so they are not counted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written <= '0;
     end else if (clear) begin
       written <= '0;
-    end else if (write_q[1].valid) begin
-      written <= word_position(write_q[1].lane, write_q[1].band, write_q[1].word);
-    end else if (write_q[0].valid) begin
-      written <= word_position(write_q[0].lane, write_q[0].band, write_q[0].word);
+    end else if (!hold && land[1].valid) begin
+      written <= word_position(land[1].lane, land[1].band, land[1].word);
+    end else if (!hold && land[0].valid) begin
+      written <= word_position(land[0].lane, land[0].band, land[0].word);
     end
   end
 
-  assign idle = !write_q[0].valid && !write_q[1].valid;
+  // while the previous frame drains, the words that wait belong to the next
+  // frame and do not keep the drain from ending
+  assign idle = !land[0].valid && !land[1].valid && (wait_empty || hold);
 
   function automatic logic [LLR_W-1:0] llr_at(logic [WAYS*LLR_W-1:0] llrs, logic [5:0] index);
     logic [LLR_W-1:0] result;

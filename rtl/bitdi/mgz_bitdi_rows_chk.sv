@@ -1,7 +1,9 @@
 module mgz_bitdi_rows_chk
   import mgz_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 9
+    parameter int unsigned ADDR_W = 9,
+    parameter int unsigned WAIT_DEPTH = 16,
+    parameter int unsigned COUNT_W = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +17,15 @@ module mgz_bitdi_rows_chk
     input logic flush,
     input logic stage_valid,
     input logic complete_second,
-    input logic [4:0] fill_end
+    input logic [4:0] fill_end,
+    input logic clear,
+    input logic hold,
+    input logic first_valid,
+    input logic first_defer,
+    input logic second_valid,
+    input logic direct,
+    input logic wait_push,
+    input logic [COUNT_W-1:0] wait_count
 );
 
   // a word is never read in the cycle it is written, where the macros' read
@@ -32,10 +42,25 @@ module mgz_bitdi_rows_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && complete_second |-> fill_end < 5'd24)
   else $error("parity beat past its second word");
 
+  // the waiting words: never more than fit, only column-row words of the
+  // next frame, and a closing frame's flush never queues behind them
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wait_push |-> wait_count < COUNT_W'(WAIT_DEPTH))
+  else $error("parity word wait queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) second_valid |-> direct)
+  else $error("parity row store second word of a beat waited");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    first_valid && !first_defer && hold |-> wait_count == '0)
+  else $error("a draining frame's word queued behind the next frame's");
+
 endmodule
 
 bind mgz_bitdi_rows mgz_bitdi_rows_chk #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .WAIT_DEPTH(WAIT_DEPTH),
+    .COUNT_W($clog2(WAIT_DEPTH + 1))
 ) u_rows_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -49,5 +74,13 @@ bind mgz_bitdi_rows mgz_bitdi_rows_chk #(
     .flush          (flush),
     .stage_valid    (stage_q.valid),
     .complete_second(complete_second),
-    .fill_end       (fill_end)
+    .fill_end       (fill_end),
+    .clear          (clear),
+    .hold           (hold),
+    .first_valid    (write_q[0].valid),
+    .first_defer    (write_q[0].defer),
+    .second_valid   (write_q[1].valid),
+    .direct         (direct),
+    .wait_push      (wait_push),
+    .wait_count     (wait_count_q)
 );

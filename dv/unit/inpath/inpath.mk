@@ -30,7 +30,8 @@ INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # close_hold=N holds the pool for N cycles at every frame close, and
 # expect_stall names the guards a run must reach (1 parity band guard, 2
 # column-row slot-full stall, 4 header held for a lane's last cells, 8 close
-# held for the column setup)
+# held for the column setup, 16 a close's part word flushed as the next frame
+# starts)
 INPATH_RUNS := \
   qpsk_seq:1:+no_stall=1 \
   qpsk_par:2:+no_stall=1 \
@@ -59,13 +60,14 @@ INPATH_RUNS := \
   column_row_pieces:39:+ready=50+hold=2000+gap=5 \
   column_row_run_ends:32:+no_stall=1 \
   colrow_setup_close:33:+no_stall=1+expect_stall=8 \
-  parity_guard:34:+ready=45+expect_stall=1
+  parity_guard:34:+ready=45+expect_stall=1 \
+  colrow_flush_start:41:+no_stall=1+expect_stall=16 \
+  colrow_back_to_back:38:+no_stall=1
 
 # runs that fail today and are listed in the known issues; they run in
 # test-inpath only, so that the mutant runs in the simulator never count a
 # failure that is already there as a kill
-INPATH_KNOWN_RUNS := \
-  colrow_back_to_back:38:+no_stall=1
+INPATH_KNOWN_RUNS :=
 
 .PHONY: test-inpath lint-inpath
 

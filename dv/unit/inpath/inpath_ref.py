@@ -360,6 +360,15 @@ def scenario(name, rng):
         f.append(Frame(rng, 0, 2, "8psk", 0, 108, True, mode=1, columns=3, demux=[1, 2, 0]))
         f.append(Frame(rng, 0, 3, "16apsk", 0, 135, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
         f.append(Frame(rng, 1, 4, "qam64", 1, 30, False))
+    elif name == "colrow_flush_start":
+        # 8PSK with K = 110 groups ends its first parity stream inside a word
+        # (second stream from parity group 30), so the close flushes a part
+        # word in the cycle that the next frame's header starts the lane
+        f.append(Frame(rng, 0, 1, "8psk", 0, 110, True, mode=1, columns=3, demux=[2, 0, 1]))
+        f.append(Frame(rng, 0, 2, "16apsk", 0, 135, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
+        f.append(Frame(rng, 0, 3, "8psk", 0, 110, True, mode=1, columns=3, demux=[1, 2, 0]))
+        f.append(Frame(rng, 0, 4, "8psk", 0, 110, True, mode=1, columns=3))
+        f.append(Frame(rng, 1, 5, "qam64", 1, 30, False))
     elif name == "column_row_pieces":
         # 16 columns of 4,050 rows: column 1 starts 18 lanes into a chunk, and
         # twist 5 on column 0 ends its run one row before column 1's start

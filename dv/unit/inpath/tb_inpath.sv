@@ -276,6 +276,22 @@ module tb_inpath;
     end
   end
 
+  // a close's part word flushed in the cycle that the next frame starts
+  int flush_at_start;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_bitdi.g_colrow[0].u_parity.u_first.clear && u_bitdi.g_colrow[0].u_parity.u_first.flush
+          && u_bitdi.g_colrow[0].u_parity.u_first.stage_q.valid) begin
+        flush_at_start++;
+      end
+      if (u_bitdi.g_colrow[1].u_parity.u_first.clear && u_bitdi.g_colrow[1].u_parity.u_first.flush
+          && u_bitdi.g_colrow[1].u_parity.u_first.stage_q.valid) begin
+        flush_at_start++;
+      end
+    end
+  end
+
   // pool ready: random, with long holds that model decoder first-touch reads
   int hold_left;
 
@@ -503,6 +519,7 @@ module tb_inpath;
     if (expect_stall[1] && stall_column == 0) fail("the column-row slot-full stall was never reached");
     if (expect_stall[2] && stall_header == 0) fail("no header waited for the lane's last cells");
     if (expect_stall[3] && stall_setup == 0) fail("no close waited for the column setup");
+    if (expect_stall[4] && flush_at_start == 0) fail("no close flushed a part word at a frame start");
     $display("bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d, header %0d, setup %0d",
              stall_queue, stall_hazard, stall_close, stall_column, stall_header, stall_setup);
     $display(
