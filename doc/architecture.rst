@@ -118,9 +118,16 @@ the 2 to 12 LLRs of a beat, and a chunk goes to the queue when its last lane
 is filled. In column-row mode every column writes a run of consecutive
 positions, one LLR a row. Each column has a gather register and a slot that
 holds its completed chunk until the drain takes it, because up to 24 columns
-take an LLR in one cycle and all of them can complete a chunk on the same row.
-These stay in flops. A chunk that a run boundary splits (column start, twist
-wrap or column end) is merged in the boundary store described below.
+can complete a chunk on the same row.
+These stay in flops. A row takes one cycle with up to 12 columns and two
+cycles with up to 24, and a column completes a chunk every 24 rows, so whole
+chunks need at most half of the drain's cycles. The drain takes one piece a
+cycle and stops only while the chunk queue has no room, which stops the input
+too. A slot is therefore empty again before its column's next chunk, so the
+input has no slot stall, and the bound checker asserts that no chunk or
+run-end piece ever completes over a full slot. A chunk that a run boundary
+splits (column start, twist wrap or column end) is merged in the boundary
+store described below.
 
 Parity reordering
 ~~~~~~~~~~~~~~~~~
@@ -167,19 +174,40 @@ block of band ``c`` is held at the input. The reader needs ``12 * ceil(Q /
 most 0.92 of that time (``b = 12``, ``Q = 13``), so this guard holds the input
 only while the pool holds the chunk queue.
 
-The guard also spans the frames of one lane. When a frame closes, its last
-bands and its held band may still be unread. The next frame of the lane writes
-no parity word until the closed frame's last parity chunk has left the
-transposer, and the closed frame's end marker waits only for that frame's own
-split chunks, which the column-row unit tells apart by their subslot. The closed frame has at most two bands and the held band left to read,
-about 220 cycles at pool rate. A sequential-mode frame's first parity LLR
-follows its header, 64 table words and at least 1,350 cycles of information
-bits, so there the wait holds the input only while the pool holds the chunk
-queue. A column-row frame whose parity column starts at its first row (16APSK
-3/4 normal, for example) has its first parity LLR 65 cycles after its header,
-and it can hold the input for up to about 150 cycles when it follows a frame of
-the same lane whose parity is still being read. This is listed in
-:doc:`known_issues`.
+A frame's close does not wait for its parity to be read. From its close
+until the transposer has sent its last parity chunk and all of its words have
+landed, the lane's parity path drains the frame. At the close at most the last
+band of each stream and the held band are unread, about 110 to 150 cycles at
+pool rate. The frame's end marker waits for the drain and for the frame's own
+split chunks, which the column-row unit tells apart by their subslot.
+
+Meanwhile the lane's next frame can start, and its words must not land in a
+band slot that is still to be read. Each parity stream therefore has a word
+queue of 16 entries between its staging register and its banks, each entry a
+72-bit word with its lane, band, word index and held flag. A word that
+completes while the previous frame drains is pushed into the queue, and so is
+every later word while the queue holds one, so words land in order. The queue
+writes nothing while the drain lasts and one word a cycle after it. The new
+frame takes its frame constants and starts its readers when the drain ends,
+and its readers count only the words that have landed. The close of a frame
+whose first stream ends inside a word flushes that word from the staging
+register, and the flush goes ahead even when the next frame's start clears the
+register in the same cycle.
+
+Only column-row streams use the queue. A stream completes at most one word a
+cycle and at most four in 45 LLRs, so 12 queued words hold 135 to 144 LLRs of
+one stream, and the staging register up to 11 more. A column-row frame's first
+parity LLR comes at least 70 cycles after the previous frame's close (the
+header, 64 table words and the column delay line), so a drain of up to about
+205 cycles holds no cell, even for a frame whose parity column starts at its
+first row (8PSK 3/5 and 2/3, 16APSK 2/3 and 3/4, 32APSK 3/4 and 4/5). A
+stream is held while its queue holds 12 or more words. The hold is decided a
+cycle ahead from the queue count, and the four spare entries take the LLRs
+already in flight, so the queue never holds more than 15 words. This happens
+only when the pool holds the chunk queue. A sequential-mode frame's parity
+beat is held at the input while the previous frame drains. Its first parity
+LLR follows its header, 64 table words and at least 1,350 cycles of
+information bits, so at pool rate this does not happen either.
 
 In column-row mode at most two columns hold parity, and each of them is a
 stream of one parity index a row. The column that holds position ``K`` uses
@@ -215,10 +243,16 @@ word, so the update takes the merged word it wrote instead. No other hazard
 exists, because a read is used one cycle after it is issued and written back
 in that same cycle.
 
+The lookup waits only while the update stage waits for room in the two-chunk
+output buffer. It has no wait for a full store: a piece that needs an entry
+always finds a free one among the 48, and the bound checker asserts it.
+
 Resets, aborts and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame's abort or error end clears its writers, readers and boundary tags.
+A frame's abort or error end clears its writers, readers, word queues and
+boundary tags. An abort of a frame that starts while the previous frame of the
+lane drains leaves that drain alone.
 The RAM contents are left as they are: a word is read only after it has been
 written in the same frame. A table set that needs more than the row store
 holds (``Q > 135`` in sequential mode, ``Q > 72`` or more than two parity
@@ -252,6 +286,7 @@ table sets                  4,096 x 32                 one write, one read
 satellite FIFO              4,096 x 44                 one write, one read
 parity row store            8 banks x 288 x 72         one write, one read each
 boundary store data         2 x 48 x 144               one write, one read
+parity word queues          4 x 16 x 86                one write, one read each
 ==========================  =========================  ==========================
 
 The parity row store has two banks for each parity stream and two streams for

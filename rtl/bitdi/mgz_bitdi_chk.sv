@@ -25,7 +25,8 @@ module mgz_bitdi_chk
     input logic skid_valid,
     input logic in_valid,
     input logic [1:0] out_count_0,
-    input logic [1:0] out_count_1
+    input logic [1:0] out_count_1,
+    input logic [1:0] slot_overrun
 );
 
   // pool handshake
@@ -104,6 +105,11 @@ module mgz_bitdi_chk
   assert property (@(posedge clk) disable iff (!rst_n) store_refused == '0)
   else $error("column-row boundary store full");
 
+  // a column never completes a chunk or a run-end piece while the slot it
+  // goes to still holds one, so the column-row unit needs no slot stall
+  assert property (@(posedge clk) disable iff (!rst_n) slot_overrun == '0)
+  else $error("column-row chunk completed over a full slot");
+
 endmodule
 
 bind mgz_bitdi mgz_bitdi_chk #(
@@ -137,5 +143,17 @@ bind mgz_bitdi mgz_bitdi_chk #(
     .skid_valid(skid_valid_q),
     .in_valid(in_valid_s0),
     .out_count_0(g_colrow[0].u_colrow.u_merge.out_count_q),
-    .out_count_1(g_colrow[1].u_colrow.u_merge.out_count_q)
+    .out_count_1(g_colrow[1].u_colrow.u_merge.out_count_q),
+    .slot_overrun({
+      (g_colrow[1].u_colrow.column_write & g_colrow[1].u_colrow.column_chunk_end
+          & g_colrow[1].u_colrow.slot_valid_q) != '0
+          || (g_colrow[1].u_colrow.column_write & ~g_colrow[1].u_colrow.column_chunk_end
+          & (g_colrow[1].u_colrow.column_run_end | g_colrow[1].u_colrow.column_final)
+          & g_colrow[1].u_colrow.end_slot_valid_q & g_colrow[1].u_colrow.slot_valid_q) != '0,
+      (g_colrow[0].u_colrow.column_write & g_colrow[0].u_colrow.column_chunk_end
+          & g_colrow[0].u_colrow.slot_valid_q) != '0
+          || (g_colrow[0].u_colrow.column_write & ~g_colrow[0].u_colrow.column_chunk_end
+          & (g_colrow[0].u_colrow.column_run_end | g_colrow[0].u_colrow.column_final)
+          & g_colrow[0].u_colrow.end_slot_valid_q & g_colrow[0].u_colrow.slot_valid_q) != '0
+    })
 );

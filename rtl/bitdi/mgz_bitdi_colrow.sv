@@ -373,26 +373,11 @@ module mgz_bitdi_colrow
     end
   end
 
-  // an occupied slot stalls even in the cycle that drains it, which keeps the
-  // drain arbiter and the boundary store off the input ready path. A run end
-  // in the row before the final row leaves the end slot full, so the final
-  // piece then takes the chunk slot.
-  always_comb begin
-    stall = 1'b0;
-    for (int c = 0; c < COLUMNS; c++) begin
-      if (column_write[c] && column_chunk_end[c] && slot_valid_q[c]) begin
-        stall = 1'b1;
-      end
-      if (column_write[c] && !column_chunk_end[c] && (column_run_end[c] || column_final[c])
-          && end_slot_valid_q[c] && slot_valid_q[c]) begin
-        stall = 1'b1;
-      end
-    end
-    if ((stream_want != '0 && stream_stall)
-        || (update_valid && reorder && divide_pending)) begin
-      stall = 1'b1;
-    end
-  end
+  // A column's slot is always drained before its next chunk completes, so
+  // no stall guards it; the checker asserts this. A run end in the row before
+  // the final row leaves the end slot full, so the final piece then takes the
+  // chunk slot.
+  assign stall = (stream_want != '0 && stream_stall) || (update_valid && reorder && divide_pending);
 
   assign stream_fire = advance ? stream_want : '0;
 

@@ -38,6 +38,8 @@ module mgz_bitdi_merge
   piece_t update_q;
   logic update_valid_q;
   logic update_hit_q;
+  logic [CHUNK_LANES-1:0] update_stored_q;
+  logic store_write;
   logic update_whole_q;
   logic [STORE_W-1:0] update_index_q;
   logic update_hold;
@@ -50,7 +52,10 @@ module mgz_bitdi_merge
   logic hit;
   logic [STORE_W-1:0] hit_index;
   logic [STORE_ENTRIES-1:0] taken;
+  // the free flag is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic free_found;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [STORE_W-1:0] free_index;
 
   // an entry that the update allocates in this cycle is already taken for the
@@ -100,7 +105,7 @@ module mgz_bitdi_merge
     for (int e = 0; e < CHUNK_LANES; e++) begin
       update_mask[e] = OFFSET_W'(e) >= update_q.first && OFFSET_W'(e) <= update_q.place.offset;
     end
-    merged_mask = update_mask | (update_hit_q ? store_mask_q[update_index_q] : '0);
+    merged_mask = update_mask | (update_hit_q ? update_stored_q : '0);
     merged_data = update_hit_q ? store_word : '0;
     for (int e = 0; e < CHUNK_LANES; e++) begin
       if (update_mask[e]) begin
@@ -124,11 +129,11 @@ module mgz_bitdi_merge
   logic out_pop;
 
   // the holds look only at registers: the update waits while the buffer is
-  // full, whole or not, and the lookup while the store has no free entry,
-  // which its sizing rules out (the checker watches for it)
+  // full, whole or not; a piece that needs an entry always finds a free one,
+  // which the store's sizing gives and the checker asserts
   assign out_full = out_count_q == OUT_COUNT_W'(OUT_ENTRIES);
   assign update_hold = update_valid_q && out_full;
-  assign merge_hold = merge_valid_q && (update_hold || (!piece_whole && !free_found));
+  assign merge_hold = merge_valid_q && update_hold;
   assign out_push = update_valid_q && !update_hold && merged_full;
   assign out_pop = chunk_grant && chunk_valid;
 
@@ -201,9 +206,14 @@ module mgz_bitdi_merge
       update_hit_q <= hit;
       update_whole_q <= piece_whole;
       update_index_q <= hit ? hit_index : free_index;
+      update_stored_q <= (store_write && update_index_q == hit_index) ? merged_mask
+          : store_mask_q[hit_index];
     end
+    // the tags of a completed chunk's entry are written too, which is
+    // harmless because its valid bit clears, and keeps the chunk-full check
+    // off the enables of every tag
     for (int s = 0; s < STORE_ENTRIES; s++) begin
-      if (update_valid_q && !update_hold && !merged_full && STORE_W'(s) == update_index_q) begin
+      if (update_valid_q && !update_hold && STORE_W'(s) == update_index_q) begin
         store_subslot_q[s] <= update_q.subslot;
         store_group_q[s] <= update_q.place.group;
         store_chunk_q[s] <= update_q.place.chunk;
@@ -218,7 +228,6 @@ module mgz_bitdi_merge
   // wrote instead.
   logic store_read;
   logic [STORE_W-1:0] store_read_index;
-  logic store_write;
   logic [CHUNK_BITS-1:0] store_read_data;
   logic forward_q;
   logic [CHUNK_BITS-1:0] forward_data_q;
