@@ -254,7 +254,25 @@ covering test marked *planned* does not exist yet and is listed in
        last parity bands are still read holds the input about 140 to 150
        cycles, against one cell a cycle.
      - requirement missed
-     - Not fixed. A parity word FIFO of 16 words of 72 bits for each stream
-       (about 4,600 flops for both lanes) would cover the tail.
-     - ``test-inpath colrow_back_to_back-38`` and ``test-top
-       input_rate_memory`` (both fail, see :doc:`known_issues`)
+     - Each parity stream has a word queue of 16 words. While the lane's
+       previous frame drains, the new frame's completed words wait there and
+       land in order once the drain ends; the stream is held only at 12
+       queued words.
+     - ``test-inpath`` and ``sim-inpath`` scenario ``colrow_back_to_back``
+       (seed 38, full pool rate); ``test-top input_rate`` and
+       ``input_rate_memory`` (large build; the small build's
+       ``input_rate_memory`` still fails on slot waits, see
+       :doc:`known_issues`)
+   * - R-26
+     - An 8PSK normal frame with K = 110 groups ends its first parity stream
+       inside a word (the second stream starts at parity group 30), so its
+       close flushes a part word from the staging register. When the lane's
+       next header follows at once, the frame start clears that register in
+       the same cycle and the flush is lost, so lane 51 of the held band
+       carries a stale LLR.
+     - data corruption
+     - The flush goes ahead in the cycle of the clear. Words of the closed
+       frame that land after the next frame's start do not count as written
+       for the next frame's readers.
+     - ``test-inpath`` and ``sim-inpath`` scenario ``colrow_flush_start``,
+       which requires the flush to meet a frame start

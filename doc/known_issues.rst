@@ -11,26 +11,13 @@ Failing tests
 
 These top-level tests of ``make test`` fail:
 
-- ``test-top input_rate_memory``: the 16APSK normal 3/4 frame in DVB-S2 style,
-  whose parity column starts at its first row, follows the 8PSK normal 3/5
-  frame on the memory lane, and the bit deinterleaver holds its first cells
-  45 cycles (40 reach the demapper's input) while the 8PSK frame's last
-  parity bands are read, as in ``test-inpath colrow_back_to_back-38``. The
-  8PSK frame itself is held 6 cycles at the bit deinterleaver, which the
-  demapper's queue absorbs; the cause is not found. In the small build the
-  later frames also wait thousands of cycles for a slot.
-- ``test-top-large input_rate_memory``: the same in the large build.
-- ``test-top input_rate``: in the large build the bit deinterleaver holds
-  the memory lane's 8PSK normal 3/5 frame in DVB-S2 style for 7 cycles,
-  which the demapper's queue absorbs (the demapper takes every cell); the
-  cause is not found. The small build passes.
-- ``test-top-large input_rate``: the large-build run of the line above.
-- ``test-inpath colrow_back_to_back-38``: a column-row 16APSK 3/4 normal frame,
-  whose parity column starts at its first row, follows two 8PSK 3/5 normal
-  frames on the same lane at full pool rate. Its first cells wait about 90
-  cycles for the previous frame's held band and last parity band to be read,
-  because both frames share the lane's parity readers and band slots. The run
-  is kept out of ``sim-inpath``, which the mutant runs use.
+- ``test-top input_rate_memory``: in the small build four of the nine memory
+  frames (frames 3, 4, 7 and 8 of ``top_input_memory``) reach the demapper
+  2,414 to 23,834 cycles after the frame before them, with its input idle,
+  although the test counts their slot requests as answered within a cycle.
+  No cell is refused at the demapper or at the bit deinterleaver, and the
+  large build passes. The cause lies ahead of the demapper and was not
+  examined.
 
 Surviving mutants
 -----------------
@@ -102,10 +89,6 @@ These do not fail a test today.
   lands, and the result is known in the cycle after it, which is the earliest
   cycle of the stop decision. No test reaches the restart, and the logic is
   kept in case the result latency grows.
-- The bit deinterleaver's column-row slot-full stall is not reached by its
-  bench. The input stops with the chunk queue, which also stops the drain, so
-  the columns cannot get a whole row of chunks ahead of the drain; the stall
-  stays as a guard.
 - At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly

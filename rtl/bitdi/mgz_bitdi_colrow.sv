@@ -47,7 +47,7 @@ module mgz_bitdi_colrow
   localparam int unsigned POS_W = 17;
   localparam int unsigned OFFSET_W = $clog2(CHUNK_LANES);
   localparam int unsigned LANE_W = $clog2(CIRC_SIZE);
-  localparam int unsigned DELAY = 5;
+  localparam int unsigned DELAY = 6;
   localparam int unsigned CHUNK_BITS = CHUNK_LANES * LLR_W;
 
   // division by 360 and 24 through reciprocal products, which are exact for
@@ -62,6 +62,27 @@ module mgz_bitdi_colrow
   localparam int unsigned TW_ILV = 2;
   localparam int unsigned TW_ROWS = 3;
   localparam int unsigned TW_COLUMN = 40;
+
+  // table words are registered on the way in, which keeps the input stage's
+  // advance off the setup and divider enables; cells wait a stage more for it
+  logic table_valid_q;
+  logic [TWORD_W-1:0] table_addr_q;
+  logic [TABLE_DATA_W-1:0] table_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_valid_q <= 1'b0;
+    end else begin
+      table_valid_q <= table_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_valid) begin
+      table_addr_q <= table_addr;
+      table_data_q <= table_data;
+    end
+  end
 
   // a position with its group, then split into group and lane, on the way
   // to its place
@@ -134,9 +155,9 @@ module mgz_bitdi_colrow
   logic table_column;
   logic [TWORD_W-1:0] table_column_index;
 
-  assign table_column_index = table_addr - TWORD_W'(TW_COLUMN);
+  assign table_column_index = table_addr_q - TWORD_W'(TW_COLUMN);
   assign info_bits = POS_W'(k_groups) * POS_W'(CIRC_SIZE);
-  assign table_column = table_valid && table_addr >= TWORD_W'(TW_COLUMN)
+  assign table_column = table_valid_q && table_addr_q >= TWORD_W'(TW_COLUMN)
       && table_column_index < TWORD_W'(COLUMNS);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,8 +179,8 @@ module mgz_bitdi_colrow
   always_ff @(posedge clk) begin
     if (table_column) begin
       setup_column_p1 <= COLUMN_W'(table_column_index);
-      setup_twist_p1  <= table_data[15:0];
-      setup_demux_p1  <= table_data[20:16];
+      setup_twist_p1  <= table_data_q[15:0];
+      setup_demux_p1  <= table_data_q[20:16];
     end
     if (setup_valid_p1) begin
       setup_column_p2 <= setup_column_p1;
@@ -208,15 +229,15 @@ module mgz_bitdi_colrow
         covered_q <= '0;
         subslot_q <= frame_subslot;
       end
-      if (table_valid && table_addr == TWORD_W'(TW_MOD)) begin
-        bits_q <= table_data[7:4];
+      if (table_valid_q && table_addr_q == TWORD_W'(TW_MOD)) begin
+        bits_q <= table_data_q[7:4];
       end
-      if (table_valid && table_addr == TWORD_W'(TW_ILV)) begin
-        columns_q <= (COLUMN_W + 1)'(table_data[12:8]);
+      if (table_valid_q && table_addr_q == TWORD_W'(TW_ILV)) begin
+        columns_q <= (COLUMN_W + 1)'(table_data_q[12:8]);
       end
-      if (table_valid && table_addr == TWORD_W'(TW_ROWS)) begin
-        rows_q <= table_data[ROW_W-1:0];
-        last_row_q <= table_data[ROW_W-1:0] - 1'b1;
+      if (table_valid_q && table_addr_q == TWORD_W'(TW_ROWS)) begin
+        rows_q <= table_data_q[ROW_W-1:0];
+        last_row_q <= table_data_q[ROW_W-1:0] - 1'b1;
       end
       if (setup_valid_p1 && (COLUMN_W + 1)'(setup_column_p1) < columns_q) begin
         if (setup_twist_p1 >= rows_q) begin
@@ -248,9 +269,9 @@ module mgz_bitdi_colrow
       .reorder           (reorder),
       .parity_groups     (parity_groups),
       .info_bits         (info_bits),
-      .table_valid       (table_valid),
-      .table_addr        (table_addr),
-      .table_data        (table_data[ROW_W-1:0]),
+      .table_valid       (table_valid_q),
+      .table_addr        (table_addr_q),
+      .table_data        (table_data_q[ROW_W-1:0]),
       .bits              (bits_q),
       .columns           (columns_q),
       .rows              (rows_q),
@@ -289,7 +310,8 @@ module mgz_bitdi_colrow
     end
   end
 
-  assign setup_busy = setup_valid_p1 || setup_valid_p2 || setup_valid_p3 || setup_valid_p4
+  assign setup_busy = table_valid_q || setup_valid_p1 || setup_valid_p2 || setup_valid_p3
+      || setup_valid_p4
       || setup_valid_p5 || geometry_settle_q;
 
   // cells wait out the column setup in a short delay line

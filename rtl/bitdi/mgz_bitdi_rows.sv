@@ -285,11 +285,17 @@ module mgz_bitdi_rows
   write_t land[2];
   logic [WORD_W-1:0] land_data[2];
 
+  // the addresses are formed before the selection, which keeps the drain's
+  // hold off the address adders
+  logic [ADDR_W-1:0] land_addr[2];
+
   always_comb begin
     land[0] = write_q[0];
     land[1] = write_q[1];
     land_data[0] = write_data_q[0];
     land_data[1] = write_data_q[1];
+    land_addr[0] = word_address(write_q[0].lane, write_q[0].band[0], write_q[0].word[3:1], write_q[0].held);
+    land_addr[1] = word_address(write_q[1].lane, write_q[1].band[0], write_q[1].word[3:1], write_q[1].held);
     land[0].valid = write_q[0].valid && direct;
     land[1].valid = write_q[1].valid && direct;
     if (wait_pop) begin
@@ -299,6 +305,7 @@ module mgz_bitdi_rows
       land[0].word = wait_head.word;
       land[0].held = wait_head.held;
       land_data[0] = wait_head.data;
+      land_addr[0] = word_address(wait_head.lane, wait_head.band[0], wait_head.word[3:1], wait_head.held);
     end
   end
 
@@ -316,7 +323,7 @@ module mgz_bitdi_rows
       for (int w = 0; w < 2; w++) begin
         if (land[w].valid && (land[w].lane[0] ^ land[w].word[0]) == 1'(b)) begin
           bank_write[b] = 1'b1;
-          bank_addr[b]  = word_address(land[w].lane, land[w].band[0], land[w].word[3:1], land[w].held);
+          bank_addr[b]  = land_addr[w];
           bank_data[b]  = land_data[w];
         end
       end
