@@ -292,6 +292,7 @@ parity word queues          4 x 16 x 86                one write, one read each
 The parity row store has two banks for each parity stream and two streams for
 each input lane, and the boundary store one data RAM for each input lane. The
 bit deinterleaver keeps in flops its chunk registers, column gathers and slots
-(about 23,000 flops for both lanes), transposers (6,912) and boundary tags.
-Synthesis of the unit (``make synth-bitdi``) gives 47,338 flops, 48
+(about 23,000 flops for both lanes), transposers (6,912), parity word queues
+(about 5,500) and boundary tags. Synthesis of the unit (``make synth-bitdi``)
+gives 53,848 flops, 48
 fakeregfile_128x64 and 6 fakeregfile_64x64 macros.

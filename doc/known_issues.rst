@@ -165,12 +165,11 @@ Missed targets
   whole small build with 1 ps to spare (``make synth-top``,
   ``make synth-top-small``; the README lists every unit). The netlist's own
   ideal-clock slack misses in the demapper (-247 ps, weight product), the
-  register block (-175 ps, statistics increment), the cell input (-138 ps,
-  read credit check) and the bit deinterleaver (-62 ps, column-row stall into
-  the input stage), and in the whole builds by 204 ps (large, demapper) and
+  register block (-175 ps, statistics increment) and the cell input (-138 ps,
+  read credit check), and in the whole builds by 204 ps (large, demapper) and
   239 ps (small, sequencer descriptor fetch). The whole builds were last
-  synthesized before the final changes to the bit deinterleaver's close logic
-  and the pool's order queue head. No layout has been run.
+  synthesized before the bit deinterleaver's parity word queues and the last
+  change to the pool's order queue head. No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -192,8 +191,9 @@ Features not built yet
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,
-  and has 47,338 flops in all (``make synth-bitdi``), not the tenth of the
-  earlier 192,000 that was asked for.
+  and has 53,848 flops in all (``make synth-bitdi``), not the tenth of the
+  earlier 192,000 that was asked for. The parity word queues add about 5,500
+  of them.
 - The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and

@@ -93,7 +93,7 @@ a top-level test in the large build.
 | circulant issue share, 40 back-to-back normal rate-3/4 frames, decoder alone | at least 92% | 99.73% large, 99.86% small | `make test-decoder-issue` |
 | hazard stalls, every team code, decoder alone | at most 8% | at most 0.90% large, 0.54% small | `make test-decoder-hazard` |
 | cells refused at the demapper input inside a frame, every modulation on both lanes | none | none in either build | `make test-top-input_rate` |
-| cells refused at the bit deinterleaver input inside a frame, same run | none | none small, a 7-cycle hold of one 8PSK frame large (see the known issues) | `make test-top-input_rate` |
+| cells refused at the bit deinterleaver input inside a frame, same run | none | none in either build | `make test-top-input_rate` |
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
@@ -112,7 +112,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,294 | 15,414 | 47,070 (35,637) | +5 | -175 | `make synth-regs` |
 | cell input | 13,662 | 3,055 | 11,317 (9,265) | +14 | -138 | `make synth-cellin` |
 | demapper | 98,726 | 19,124 | 14,170 | +28 | -247 | `make synth-demap` |
-| bit deinterleaver | 198,523 | 47,338 | 42,913 (14,585) | +3 | -62 | `make synth-bitdi` |
+| bit deinterleaver | 223,580 | 53,848 | 46,517 (14,585) | +15 | +158 | `make synth-bitdi` |
 | pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
 | sequencer | 10,594 | 2,363 | 1,696 | +24 | +83 | `make synth-seq` |
 | LDPC core | 334,967 | 40,620 | 153,380 (109,819) | +1 | +73 | `make synth-ldpc` |
@@ -122,9 +122,9 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | whole small build | 620,788 | 113,134 | 335,813 (247,624) | +1 | -239 | `make synth-top-small` |
 
 The unit runs were made on the RTL as each unit was last changed, and the
-whole-build runs before the last changes to the bit deinterleaver's close
-logic and the pool's order queue head; those two units were not synthesized
-again after them.
+whole-build runs before the bit deinterleaver's parity word queues and the
+last change to the pool's order queue head; the whole builds were not
+synthesized again after them.
 
 ### Iterations the core leaves
 
