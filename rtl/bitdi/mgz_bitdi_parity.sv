@@ -154,6 +154,7 @@ module mgz_bitdi_parity
   logic [STREAMS-1:0] start_late_q;
   logic [STREAMS-1:0] reader_start;
   logic drain_end;
+  logic behind_q;
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -166,6 +167,18 @@ module mgz_bitdi_parity
   assign frame_load = (seq_write && seq_first)
       || (!closed_q && first_fire != '0 && !writer_q[0].started && !writer_q[1].started)
       || (drain_end && begun != '0);
+
+  // the frame in assembly started while the previous one drains; its words
+  // wait until the drain ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      behind_q <= 1'b0;
+    end else if (frame_start) begin
+      behind_q <= closed_q && !drain_end;
+    end else if (drain_end) begin
+      behind_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,9 +321,9 @@ module mgz_bitdi_parity
   end
 
   assign first_llrs = seq_write ? seq_llrs : (WAYS * LLR_W)'(stream_write_q[0].llr);
-  // stream writes during a drain are the next frame's and wait in the rows
-  assign store_idle[0] = rows_idle[0] && !(stream_write_q[0].valid && !closed_q) && !flush_q;
-  assign store_idle[1] = rows_idle[1] && !(stream_write_q[1].valid && !closed_q);
+  // stream writes behind a drain are the next frame's and wait in the rows
+  assign store_idle[0] = rows_idle[0] && !(stream_write_q[0].valid && !behind_q) && !flush_q;
+  assign store_idle[1] = rows_idle[1] && !(stream_write_q[1].valid && !behind_q);
 
   mgz_bitdi_rows #(
       .WAYS(WAYS)
@@ -327,7 +340,8 @@ module mgz_bitdi_parity
       .in_band      (seq_write ? seq_band : stream_write_q[0].band),
       .in_held      (!seq_write && stream_write_q[0].held),
       .flush        (flush_q),
-      .hold         (closed_q),
+      .drop         (frame_drop),
+      .behind       (behind_q),
       .wait_full    (wait_full[0]),
       .idle         (rows_idle[0]),
       .written      (rows_written[0]),
@@ -351,7 +365,8 @@ module mgz_bitdi_parity
       .in_band      (stream_write_q[1].band),
       .in_held      (stream_write_q[1].held),
       .flush        (1'b0),
-      .hold         (closed_q),
+      .drop         (frame_drop),
+      .behind       (behind_q),
       .wait_full    (wait_full[1]),
       .idle         (rows_idle[1]),
       .written      (rows_written[1]),
@@ -441,8 +456,9 @@ module mgz_bitdi_parity
           };
         end
       end
-      // the held band becomes a source at the close
-      if (frame_drop) begin
+      // the held band becomes a source at the close; a drop while the lane
+      // drains is the next frame's and leaves it alone
+      if (frame_drop && !closed_q) begin
         held_pending_q <= 1'b0;
       end else if (frame_closed && held_used_q) begin
         held_pending_q <= 1'b1;

@@ -15,7 +15,10 @@ module mgz_bitdi_parity_chk
     input logic fill_start,
     input logic fill_half,
     input logic chunk_valid,
-    input logic [CHUNK_W-1:0] chunk_band
+    input logic [CHUNK_W-1:0] chunk_band,
+    input logic frame_closed,
+    input logic behind,
+    input logic [1:0] streams_started
 );
 
   // a band slot is written only after the band that was in it has been read
@@ -37,6 +40,13 @@ module mgz_bitdi_parity_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     chunk_valid |-> chunk_band < CHUNK_W'(CIRC_SIZE / CHUNK_LANES))
   else $error("parity chunk outside the group");
+
+  // a column-row frame whose streams started behind a drain cannot close
+  // before the drain ends, since its queued words cover only a part of its
+  // parity
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_closed && behind |-> streams_started == '0)
+  else $error("a frame closed with its parity words still deferred");
 
 endmodule
 
@@ -62,5 +72,8 @@ bind mgz_bitdi_parity mgz_bitdi_parity_chk u_parity_chk (
     .fill_start  (fill_start),
     .fill_half   (fill_half_q),
     .chunk_valid (chunk_valid),
-    .chunk_band  (chunk.chunk)
+    .chunk_band  (chunk.chunk),
+    .frame_closed(frame_closed),
+    .behind      (behind_q),
+    .streams_started({writer_q[1].started, writer_q[0].started})
 );

@@ -24,7 +24,8 @@ module mgz_bitdi_rows
     input logic [CHUNK_W-1:0] in_band,
     input logic in_held,
     input logic flush,
-    input logic hold,
+    input logic drop,
+    input logic behind,
     output logic wait_full,
     output logic idle,
     output logic [POSITION_W-1:0] written,
@@ -143,7 +144,7 @@ module mgz_bitdi_rows
       end else if (in_valid) begin
         if (complete_first) begin
           write_q[0].valid <= 1'b1;
-          write_q[0].defer <= hold;
+          write_q[0].defer <= behind;
           write_q[0].lane <= in_lane;
           write_q[0].band <= in_band;
           write_q[0].word <= word;
@@ -151,7 +152,7 @@ module mgz_bitdi_rows
         end
         if (complete_second) begin
           write_q[1].valid <= 1'b1;
-          write_q[1].defer <= hold;
+          write_q[1].defer <= behind;
           write_q[1].lane <= in_lane;
           write_q[1].band <= in_band;
           write_q[1].word <= word + 1'b1;
@@ -207,26 +208,36 @@ module mgz_bitdi_rows
   // A word of the lane's next frame that completes while the previous frame's
   // reader still drains waits here, and so does every word behind it, so
   // words land in order. Only column-row streams defer, one word a cycle.
+  // The deferred words are the tail of the queue; the words ahead of them,
+  // which belong to the draining frame, keep landing.
+  localparam int unsigned WAIT_COUNT_W = $clog2(WAIT_DEPTH + 1);
+  localparam int unsigned WAIT_INDEX_W = $clog2(WAIT_DEPTH);
+
   logic wait_push;
   logic wait_pop;
   logic wait_empty;
-  logic [$clog2(WAIT_DEPTH+1)-1:0] wait_count_q;
-  logic [$clog2(WAIT_DEPTH)-1:0] wait_write_q;
-  logic [$clog2(WAIT_DEPTH)-1:0] wait_read_q;
-  logic [$clog2(WAIT_DEPTH)-1:0] wait_read_next;
+  logic [WAIT_COUNT_W-1:0] wait_count_q;
+  logic [WAIT_COUNT_W-1:0] wait_deferred_q;
+  logic [WAIT_INDEX_W-1:0] wait_write_q;
+  logic [WAIT_INDEX_W-1:0] wait_read_q;
+  logic [WAIT_INDEX_W-1:0] wait_read_next;
   logic wait_bypass_q;
   waiting_t wait_bypass_data_q;
   waiting_t wait_in;
   waiting_t wait_ram_data;
   waiting_t wait_head;
+  logic defer_now;
+  logic head_deferred;
   logic direct;
 
+  assign defer_now = write_q[0].defer && behind;
   assign wait_empty = wait_count_q == '0;
-  assign wait_push = write_q[0].valid && ((write_q[0].defer && hold) || !wait_empty);
-  assign wait_pop = !wait_empty && !hold;
+  assign head_deferred = behind && wait_count_q == wait_deferred_q;
+  assign wait_push = write_q[0].valid && (defer_now || !wait_empty) && !drop;
+  assign wait_pop = !wait_empty && !head_deferred;
   assign wait_read_next = wait_pop ? wait_read_q + 1'b1 : wait_read_q;
-  assign direct = wait_empty && !(write_q[0].defer && hold);
-  assign wait_full = wait_count_q >= ($clog2(WAIT_DEPTH+1))'(WAIT_LIMIT);
+  assign direct = wait_empty && !defer_now;
+  assign wait_full = wait_count_q >= WAIT_COUNT_W'(WAIT_LIMIT);
 
   always_comb begin
     wait_in.lane = write_q[0].lane;
@@ -236,16 +247,26 @@ module mgz_bitdi_rows
     wait_in.data = write_data_q[0];
   end
 
+  // a drop discards the dropped frame's words: the deferred tail while the
+  // lane drains, else every waiting word
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_count_q <= '0;
+      wait_deferred_q <= '0;
       wait_write_q <= '0;
       wait_read_q <= '0;
       wait_bypass_q <= 1'b0;
-    end else if (clear) begin
+    end else if (drop && !behind) begin
       wait_count_q <= '0;
+      wait_deferred_q <= '0;
       wait_write_q <= '0;
       wait_read_q <= '0;
+      wait_bypass_q <= 1'b0;
+    end else if (drop) begin
+      wait_count_q <= wait_count_q - wait_deferred_q - WAIT_COUNT_W'(wait_pop);
+      wait_deferred_q <= '0;
+      wait_write_q <= wait_write_q - WAIT_INDEX_W'(wait_deferred_q);
+      wait_read_q <= wait_read_next;
       wait_bypass_q <= 1'b0;
     end else begin
       if (wait_push) begin
@@ -254,6 +275,11 @@ module mgz_bitdi_rows
       wait_read_q <= wait_read_next;
       if (wait_push != wait_pop) begin
         wait_count_q <= wait_push ? wait_count_q + 1'b1 : wait_count_q - 1'b1;
+      end
+      if (!behind) begin
+        wait_deferred_q <= '0;
+      end else if (wait_push && defer_now) begin
+        wait_deferred_q <= wait_deferred_q + 1'b1;
       end
       wait_bypass_q <= wait_push && wait_write_q == wait_read_next;
     end
@@ -285,8 +311,8 @@ module mgz_bitdi_rows
   write_t land[2];
   logic [WORD_W-1:0] land_data[2];
 
-  // the addresses are formed before the selection, which keeps the drain's
-  // hold off the address adders
+  // the addresses are formed before the selection, which keeps the queue's
+  // select off the address adders
   logic [ADDR_W-1:0] land_addr[2];
 
   always_comb begin
@@ -353,16 +379,17 @@ module mgz_bitdi_rows
       written <= '0;
     end else if (clear) begin
       written <= '0;
-    end else if (!hold && land[1].valid) begin
+    end else if (!behind && land[1].valid) begin
       written <= word_position(land[1].lane, land[1].band, land[1].word);
-    end else if (!hold && land[0].valid) begin
+    end else if (!behind && land[0].valid) begin
       written <= word_position(land[0].lane, land[0].band, land[0].word);
     end
   end
 
-  // while the previous frame drains, the words that wait belong to the next
-  // frame and do not keep the drain from ending
-  assign idle = !land[0].valid && !land[1].valid && (wait_empty || hold);
+  // deferred words belong to the next frame and do not keep the drain from
+  // ending
+  assign idle = !(write_q[0].valid && !defer_now) && !write_q[1].valid
+      && (wait_empty || head_deferred);
 
   function automatic logic [LLR_W-1:0] llr_at(logic [WAYS*LLR_W-1:0] llrs, logic [5:0] index);
     logic [LLR_W-1:0] result;

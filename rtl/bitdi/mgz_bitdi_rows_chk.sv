@@ -18,14 +18,13 @@ module mgz_bitdi_rows_chk
     input logic stage_valid,
     input logic complete_second,
     input logic [4:0] fill_end,
-    input logic clear,
-    input logic hold,
-    input logic first_valid,
-    input logic first_defer,
+    input logic behind,
     input logic second_valid,
     input logic direct,
     input logic wait_push,
-    input logic [COUNT_W-1:0] wait_count
+    input logic defer_now,
+    input logic [COUNT_W-1:0] wait_count,
+    input logic [COUNT_W-1:0] wait_deferred
 );
 
   // a word is never read in the cycle it is written, where the macros' read
@@ -52,8 +51,12 @@ module mgz_bitdi_rows_chk
   else $error("parity row store second word of a beat waited");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    first_valid && !first_defer && hold |-> wait_count == '0)
+    wait_push && !defer_now |-> wait_deferred == '0)
   else $error("a draining frame's word queued behind the next frame's");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wait_deferred <= wait_count && (behind || wait_deferred == '0 || $past(behind)))
+  else $error("parity word wait queue deferred count out of step");
 
 endmodule
 
@@ -75,12 +78,11 @@ bind mgz_bitdi_rows mgz_bitdi_rows_chk #(
     .stage_valid    (stage_q.valid),
     .complete_second(complete_second),
     .fill_end       (fill_end),
-    .clear          (clear),
-    .hold           (hold),
-    .first_valid    (write_q[0].valid),
-    .first_defer    (write_q[0].defer),
+    .behind         (behind),
     .second_valid   (write_q[1].valid),
     .direct         (direct),
     .wait_push      (wait_push),
-    .wait_count     (wait_count_q)
+    .defer_now      (defer_now),
+    .wait_count     (wait_count_q),
+    .wait_deferred  (wait_deferred_q)
 );

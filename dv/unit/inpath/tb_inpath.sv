@@ -276,6 +276,24 @@ module tb_inpath;
     end
   end
 
+  // a frame closed while some of its own parity words still wait to land
+  int own_at_close;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_bitdi.g_colrow[0].u_parity.frame_closed
+          && (u_bitdi.g_colrow[0].u_parity.u_first.wait_count_q != 0
+          || u_bitdi.g_colrow[0].u_parity.u_second.wait_count_q != 0)) begin
+        own_at_close++;
+      end
+      if (u_bitdi.g_colrow[1].u_parity.frame_closed
+          && (u_bitdi.g_colrow[1].u_parity.u_first.wait_count_q != 0
+          || u_bitdi.g_colrow[1].u_parity.u_second.wait_count_q != 0)) begin
+        own_at_close++;
+      end
+    end
+  end
+
   // a close's part word flushed in the cycle that the next frame starts
   int flush_at_start;
 
@@ -522,6 +540,8 @@ module tb_inpath;
     if (expect_stall[4] && flush_at_start == 0) fail("no close flushed a part word at a frame start");
     $display("bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d, header %0d, setup %0d",
              stall_queue, stall_hazard, stall_close, stall_column, stall_header, stall_setup);
+    $display("parity part-word flushes at a frame start %0d, closes with own words waiting %0d",
+             flush_at_start, own_at_close);
     $display(
         "%s: %0d beats, %0d llr beats and %0d chunks checked, %0d stalled cell cycles, %0d cycles",
         vector_dir, beats.size(), llr_beats_checked, chunks_checked, stalled_cells, cycle);
