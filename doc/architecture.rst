@@ -184,30 +184,44 @@ split chunks, which the column-row unit tells apart by their subslot.
 Meanwhile the lane's next frame can start, and its words must not land in a
 band slot that is still to be read. Each parity stream therefore has a word
 queue of 16 entries between its staging register and its banks, each entry a
-72-bit word with its lane, band, word index and held flag. A word that
-completes while the previous frame drains is pushed into the queue, and so is
-every later word while the queue holds one, so words land in order. The queue
-writes nothing while the drain lasts and one word a cycle after it. The new
-frame takes its frame constants and starts its readers when the drain ends,
-and its readers count only the words that have landed. The close of a frame
-whose first stream ends inside a word flushes that word from the staging
-register, and the flush goes ahead even when the next frame's start clears the
-register in the same cycle.
+72-bit word with its lane, band, word index and held flag. Draining is one
+state of the lane, set at a close and cleared only when the drain ends. A word
+of a frame that started while the lane drains is deferred: it is pushed into
+the queue, and so is every later word while the queue holds one, so words land
+in order. Deferred words always form the tail of the queue. They wait until the
+drain ends, while any words of the draining frame ahead of them keep landing,
+one a cycle. The new frame takes its frame constants and starts its readers at
+the drain end if its streams have already taken a parity LLR, which comes after
+all of its table words and the column setup, and otherwise at its first parity
+LLR. Its readers count only the words that have landed, and the draining
+frame's last words do not count for them. The close of a frame whose first
+stream ends inside a word flushes that word from the staging register, and the
+flush goes ahead even when the next frame's start clears the register in the
+same cycle.
 
 Only column-row streams use the queue. A stream completes at most one word a
-cycle and at most four in 45 LLRs, so 12 queued words hold 135 to 144 LLRs of
-one stream, and the staging register up to 11 more. A column-row frame's first
-parity LLR comes at least 70 cycles after the previous frame's close (the
-header, 64 table words and the column delay line), so a drain of up to about
-205 cycles holds no cell, even for a frame whose parity column starts at its
-first row (8PSK 3/5 and 2/3, 16APSK 2/3 and 3/4, 32APSK 3/4 and 4/5). A
-stream is held while its queue holds 12 or more words. The hold is decided a
-cycle ahead from the queue count, and the four spare entries take the LLRs
-already in flight, so the queue never holds more than 15 words. This happens
-only when the pool holds the chunk queue. A sequential-mode frame's parity
-beat is held at the input while the previous frame drains. Its first parity
-LLR follows its header, 64 table words and at least 1,350 cycles of
-information bits, so at pool rate this does not happen either.
+cycle, and 12 queued words hold at least 90 LLRs of one stream (two words in
+15 LLRs at ``Q = 15``, short 8PSK and 16APSK 2/3) and 135 to 144 for the
+normal frames whose parity column starts at row 0 (8PSK 3/5 and 2/3, 16APSK
+2/3 and 3/4, 32APSK 3/4 and 4/5). A column-row frame's first parity LLR comes
+at least 70 cycles after the previous frame's close (the header, 64 table words
+and the column delay line), so a drain of up to about 160 cycles after the
+close holds no cell. At pool rate the drains are shorter. A 32APSK 3/4 normal
+frame, whose first stream's last band, second stream's last band and held band
+are all left at its close, drains in about 120 cycles, and behind it and
+behind a sequential frame with ``Q = 135`` the unit bench never queued more
+than four words (scenario ``colrow_short_behind``). A stream is held while its queue holds 12
+or more words. The hold is decided a cycle ahead from the queue count, and the
+four spare entries take the LLRs already in flight, so the queue never holds
+more than 15 words. A sequential-mode frame's parity beat is held at the input
+while the previous frame drains. Its first parity LLR follows its header, 64
+table words and at least 1,350 cycles of information bits, so at pool rate this
+does not happen.
+
+A lane's next close, an abort or error end included, waits until the previous
+frame's end marker has left, and that marker waits for the drain. A frame that
+is aborted behind a draining frame therefore holds back the frame after it
+until the drain ends.
 
 In column-row mode at most two columns hold parity, and each of them is a
 stream of one parity index a row. The column that holds position ``K`` uses
@@ -250,9 +264,10 @@ always finds a free one among the 48, and the bound checker asserts it.
 Resets, aborts and errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame's abort or error end clears its writers, readers, word queues and
-boundary tags. An abort of a frame that starts while the previous frame of the
-lane drains leaves that drain alone.
+A frame's abort or error end clears its writers, readers, queued words and
+boundary tags. An abort of a frame that started while the previous frame of
+the lane drains discards only its own deferred words and leaves that drain,
+its queued words and its held band alone.
 The RAM contents are left as they are: a word is read only after it has been
 written in the same frame. A table set that needs more than the row store
 holds (``Q > 135`` in sequential mode, ``Q > 72`` or more than two parity

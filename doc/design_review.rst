@@ -7,7 +7,9 @@ R-15 to R-18. The changed plan for the bit deinterleaver, which moves its
 parity tiles and boundary store into RAM, was reviewed against the
 requirements by working concrete cases through it, which added R-19 to R-21,
 and again by a reviewer who had only the requirements and the changed plan,
-which added R-22 to R-25.
+which added R-22 to R-25. Working the plan for the parity word queues through
+its frame boundary added R-26, and a reviewer who had only the requirements and
+that plan added R-27 to R-29.
 Each row gives the case that failed on the plan, its severity, the fix now in
 the specification, and the test or run that covers it. A
 covering test marked *planned* does not exist yet and is listed in
@@ -276,3 +278,54 @@ covering test marked *planned* does not exist yet and is listed in
        for the next frame's readers.
      - ``test-inpath`` and ``sim-inpath`` scenario ``colrow_flush_start``,
        which requires the flush to meet a frame start
+   * - R-27
+     - A 32APSK 4/5 normal frame still drains under a chunk-queue hold when
+       the next frame is aborted after its tables or refused, and a third
+       frame starts. If draining were tied to the frame just before, the third
+       frame's words would land on the first frame's unread band and its
+       readers would start while the first frame still owes its last block.
+     - data corruption
+     - Draining is one state of the lane, set at a close and cleared only when
+       the last parity chunk has left and every word has landed; an abort or
+       error end never clears it. A drop during a drain discards only the
+       dropped frame's deferred words and leaves the closed frame's queued
+       words and held band. The aborted frame's close also waits for the
+       previous frame's end marker, so the third frame starts only after the
+       drain.
+     - ``test-inpath`` and ``sim-inpath`` scenario ``colrow_drain_abort``
+       (pool ready half the cycles), which requires a close to wait for the
+       previous one
+   * - R-28
+     - The drain ends about 25 cycles after a 32APSK 4/5 normal close, while
+       the next frame (8PSK 3/5 normal) is still sending its 64 table words.
+       Taking that frame's reader constants at the drain end would take them
+       before its tables are complete, and one register for the reader and
+       the writer would tag the new words with the draining frame's Q and held
+       band.
+     - data corruption
+     - None needed. The reader constants and reader start are taken at the
+       drain end only for a frame whose streams have already taken a parity
+       LLR, which follows all of its table words and the column setup;
+       otherwise at its first parity LLR. The writers work from the frame's
+       own header and column geometry, never from the reader's copy. A table
+       refusal is decided at the close, and its drop stops the frame's readers
+       and clears a pending start.
+     - ``test-inpath`` and ``sim-inpath`` scenarios ``colrow_drain_abort``
+       (a refused frame, and drains that end after the next frame's start
+       and before its first parity LLR, which the run requires) and
+       ``colrow_back_to_back`` seed 38 (readers started at the drain end)
+   * - R-29
+     - The queue's cover was sized from normal frames only. Short frames whose
+       parity column starts at row 0 complete words faster (8PSK 2/3 short,
+       ``Q = 15``, two words in 15 LLRs), so 12 words are reached 155 cycles
+       after the previous close, and the planned drain bound of 220 cycles
+       would hold the input about 65 cycles.
+     - requirement missed
+     - The cover is stated from the fastest case: 12 words hold at least 90
+       LLRs, so a drain of up to about 160 cycles holds no cell. Drains at
+       pool rate are shorter; behind a sequential ``Q = 135`` frame and a
+       32APSK 3/4 normal frame at most four words were queued, so the queue
+       was not enlarged.
+     - ``test-inpath`` and ``sim-inpath`` scenario ``colrow_short_behind``
+       (short 8PSK 2/3, 16APSK 2/3 and 32APSK 4/5 behind those frames, full
+       pool rate, no cell refused)

@@ -51,7 +51,7 @@ module mgz_bitdi_rows_chk
   else $error("parity row store second word of a beat waited");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    wait_push && !defer_now |-> wait_deferred == '0)
+    wait_push && !defer_now && behind |-> wait_deferred == '0)
   else $error("a draining frame's word queued behind the next frame's");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -31,7 +31,8 @@ INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 # expect_stall names the guards a run must reach (1 parity band guard, 2
 # column-row slot-full stall, 4 header held for a lane's last cells, 8 close
 # held for the column setup, 16 a close's part word flushed as the next frame
-# starts)
+# starts, 32 a close held while the lane's previous close drains, 64 a drain
+# that ends after the next frame's start and before its first parity llr)
 INPATH_RUNS := \
   qpsk_seq:1:+no_stall=1 \
   qpsk_par:2:+no_stall=1 \
@@ -62,7 +63,9 @@ INPATH_RUNS := \
   colrow_setup_close:33:+no_stall=1+expect_stall=8 \
   parity_guard:34:+ready=45+expect_stall=1 \
   colrow_flush_start:41:+no_stall=1+expect_stall=16 \
-  colrow_back_to_back:38:+no_stall=1
+  colrow_back_to_back:38:+no_stall=1 \
+  colrow_short_behind:43:+no_stall=1 \
+  colrow_drain_abort:44:+ready=50+expect_stall=96
 
 # runs that fail today and are listed in the known issues; they run in
 # test-inpath only, so that the mutant runs in the simulator never count a

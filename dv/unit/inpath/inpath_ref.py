@@ -369,6 +369,32 @@ def scenario(name, rng):
         f.append(Frame(rng, 0, 3, "8psk", 0, 110, True, mode=1, columns=3, demux=[1, 2, 0]))
         f.append(Frame(rng, 0, 4, "8psk", 0, 110, True, mode=1, columns=3))
         f.append(Frame(rng, 1, 5, "qam64", 1, 30, False))
+    elif name == "colrow_short_behind":
+        # short frames whose parity column starts at row 0 complete words
+        # fastest (Q = 15 and 9), here behind the longest drains: sequential
+        # Q = 135 and a column-row frame with three bands left at its close
+        f.append(Frame(rng, 0, 1, "qpsk", 0, 45, True))
+        f.append(Frame(rng, 0, 2, "8psk", 1, 30, True, mode=1, columns=3))
+        f.append(Frame(rng, 0, 3, "32apsk", 0, 135, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 4, "8psk", 1, 30, True, mode=1, columns=3, demux=[1, 2, 0]))
+        f.append(Frame(rng, 0, 5, "8psk", 0, 108, True, mode=1, columns=3))
+        f.append(Frame(rng, 0, 6, "32apsk", 1, 36, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 7, "qpsk", 0, 45, True))
+        f.append(Frame(rng, 0, 8, "16apsk", 1, 30, True, mode=1, columns=4))
+        f.append(Frame(rng, 1, 9, "qam16", 1, 30, False))
+    elif name == "colrow_drain_abort":
+        # the frame behind a draining frame is aborted after its tables, or
+        # refused at its close, and the next one starts while the pool still
+        # holds the chunk queue
+        f.append(Frame(rng, 0, 1, "32apsk", 0, 135, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 2, "8psk", 0, 108, True, mode=1, columns=3, abort_at=0))
+        f.append(Frame(rng, 0, 3, "32apsk", 0, 144, True, mode=1, columns=5, demux=[4, 3, 2, 1, 0]))
+        f.append(Frame(rng, 0, 4, "32apsk", 0, 135, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 5, "8psk", 1, 30, True, mode=1, columns=3, twists=[0, 0, 7], cells=1))
+        f.append(Frame(rng, 0, 6, "32apsk", 0, 144, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 7, "8psk", 0, 108, True, mode=1, columns=3, abort_at=40))
+        f.append(Frame(rng, 0, 8, "8psk", 1, 30, True, mode=1, columns=3))
+        f.append(Frame(rng, 1, 9, "qam64", 1, 30, False))
     elif name == "column_row_pieces":
         # 16 columns of 4,050 rows: column 1 starts 18 lanes into a chunk, and
         # twist 5 on column 0 ends its run one row before column 1's start

@@ -276,11 +276,30 @@ module tb_inpath;
     end
   end
 
-  // a frame closed while some of its own parity words still wait to land
+  function automatic int max_of(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  // a frame closed while some of its own parity words still wait to land,
+  // and the most parity words that ever waited in one stream's queue
   int own_at_close;
+  int wait_peak;
+  int drain_before_parity;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_bitdi.g_colrow[0].u_parity.drain_end && u_bitdi.g_colrow[0].u_parity.behind_q
+          && u_bitdi.g_colrow[0].u_parity.begun == '0) begin
+        drain_before_parity++;
+      end
+      if (u_bitdi.g_colrow[1].u_parity.drain_end && u_bitdi.g_colrow[1].u_parity.behind_q
+          && u_bitdi.g_colrow[1].u_parity.begun == '0) begin
+        drain_before_parity++;
+      end
+      wait_peak = max_of(wait_peak, int'(u_bitdi.g_colrow[0].u_parity.u_first.wait_count_q));
+      wait_peak = max_of(wait_peak, int'(u_bitdi.g_colrow[0].u_parity.u_second.wait_count_q));
+      wait_peak = max_of(wait_peak, int'(u_bitdi.g_colrow[1].u_parity.u_first.wait_count_q));
+      wait_peak = max_of(wait_peak, int'(u_bitdi.g_colrow[1].u_parity.u_second.wait_count_q));
       if (u_bitdi.g_colrow[0].u_parity.frame_closed
           && (u_bitdi.g_colrow[0].u_parity.u_first.wait_count_q != 0
           || u_bitdi.g_colrow[0].u_parity.u_second.wait_count_q != 0)) begin
@@ -538,10 +557,12 @@ module tb_inpath;
     if (expect_stall[2] && stall_header == 0) fail("no header waited for the lane's last cells");
     if (expect_stall[3] && stall_setup == 0) fail("no close waited for the column setup");
     if (expect_stall[4] && flush_at_start == 0) fail("no close flushed a part word at a frame start");
+    if (expect_stall[5] && stall_close == 0) fail("no close waited for the lane's previous close");
+    if (expect_stall[6] && drain_before_parity == 0) fail("no drain ended before the next frame's first parity llr");
     $display("bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d, header %0d, setup %0d",
              stall_queue, stall_hazard, stall_close, stall_column, stall_header, stall_setup);
-    $display("parity part-word flushes at a frame start %0d, closes with own words waiting %0d",
-             flush_at_start, own_at_close);
+    $display("parity part-word flushes at a frame start %0d, closes with own words waiting %0d, queue peak %0d words, drains ending before the next frame's parity %0d",
+             flush_at_start, own_at_close, wait_peak, drain_before_parity);
     $display(
         "%s: %0d beats, %0d llr beats and %0d chunks checked, %0d stalled cell cycles, %0d cycles",
         vector_dir, beats.size(), llr_beats_checked, chunks_checked, stalled_cells, cycle);
