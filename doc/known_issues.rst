@@ -89,6 +89,22 @@ These do not fail a test today.
   lands, and the result is known in the cycle after it, which is the earliest
   cycle of the stop decision. No test reaches the restart, and the logic is
   kept in case the result latency grows.
+- The bit deinterleaver's parity word queues cover a drain of about 160
+  cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
+  ``Q = 15``). That the drains stay below it is measured, not proved: at most
+  four words were queued in the unit bench at full pool rate
+  (``test-inpath``), and no cell was refused in ``input_rate`` with both
+  lanes busy. The bound with both lanes sharing the chunk queue was not
+  worked out.
+- A column-row frame with one parity group completes a word with every LLR,
+  so behind a long drain it could reach its own close with its own words still
+  queued. Those words keep landing during its drain by design, but no bench
+  run reaches the case (the bench counts it and found none).
+- The column-row slot-full stall and the boundary store's full-store wait were
+  removed as unreachable; the bound checker asserts in every simulation that
+  no chunk completes over a full slot and that a piece needing a store entry
+  finds one. Both rest on the bench runs and on the argument in
+  :doc:`architecture`, not on a proof.
 - At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
@@ -191,7 +207,7 @@ Features not built yet
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,
-  and has 53,848 flops in all (``make synth-bitdi``), not the tenth of the
+  and has 53,870 flops in all (``make synth-bitdi``), not the tenth of the
   earlier 192,000 that was asked for. The parity word queues add about 5,500
   of them.
 - The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle

@@ -112,7 +112,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,294 | 15,414 | 47,070 (35,637) | +5 | -175 | `make synth-regs` |
 | cell input | 13,662 | 3,055 | 11,317 (9,265) | +14 | -138 | `make synth-cellin` |
 | demapper | 98,726 | 19,124 | 14,170 | +28 | -247 | `make synth-demap` |
-| bit deinterleaver | 223,580 | 53,848 | 46,517 (14,585) | +15 | +158 | `make synth-bitdi` |
+| bit deinterleaver | 223,654 | 53,870 | 46,547 (14,585) | +8 | +95 | `make synth-bitdi` |
 | pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
 | sequencer | 10,594 | 2,363 | 1,696 | +24 | +83 | `make synth-seq` |
 | LDPC core | 334,967 | 40,620 | 153,380 (109,819) | +1 | +73 | `make synth-ldpc` |
