@@ -481,10 +481,11 @@ def gaps(name, frames):
     """Idle cycles kept before chosen beats: (beat index, cycles)."""
     if name != "colrow_setup_close":
         return []
-    # the second frame's last column word waits after a gap, and its only
-    # cell follows it at once
+    # the second frame's last column word waits after a gap, long enough for
+    # the first frame's end marker to leave, and its only cell follows it at
+    # once, so only the column setup holds the close
     first = len(frames[0].beats()[0])
-    return [(first + 1 + 63, 6)]
+    return [(first + 1 + 63, 10)]
 
 
 def cut_frames(name, rng):
