@@ -177,8 +177,8 @@ only while the pool holds the chunk queue.
 A frame's close does not wait for its parity to be read. From its close
 until the transposer has sent its last parity chunk and all of its words have
 landed, the lane's parity path drains the frame. At the close at most the last
-band of each stream and the held band are unread, about 110 to 150 cycles at
-pool rate. The frame's end marker waits for the drain and for the frame's own
+band of each stream and the held band are unread, about 85 to 120 cycles at
+pool rate for a column-row frame. The frame's end marker waits for the drain and for the frame's own
 split chunks, which the column-row unit tells apart by their subslot.
 
 Meanwhile the lane's next frame can start, and its words must not land in a
@@ -210,10 +210,10 @@ close holds no cell. At pool rate the drains are shorter. A 32APSK 3/4 normal
 frame, whose first stream's last band, second stream's last band and held band
 are all left at its close, drains in about 120 cycles, and behind it and
 behind a sequential frame with ``Q = 135`` the unit bench never queued more
-than four words (scenario ``colrow_short_behind``). A stream is held while its queue holds 12
-or more words. The hold is decided a cycle ahead from the queue count, and the
-four spare entries take the LLRs already in flight, so the queue never holds
-more than 15 words. A sequential-mode frame's parity beat is held at the input
+than four words (scenario ``colrow_short_behind``). A stream is held while its
+queue holds 12 or more words. The hold is decided a cycle ahead from the queue
+count, and the four spare entries take the LLRs already in flight, so the
+queue never holds more than 15 words. A sequential-mode frame's parity beat is held at the input
 while the previous frame drains. Its first parity LLR follows its header, 64
 table words and at least 1,350 cycles of information bits, so at pool rate this
 does not happen.
