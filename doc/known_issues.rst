@@ -11,26 +11,13 @@ Failing tests
 
 These top-level tests of ``make test`` fail:
 
-- ``test-top input_rate_memory``: the 16APSK normal 3/4 frame in DVB-S2 style,
-  whose parity column starts at its first row, follows the 8PSK normal 3/5
-  frame on the memory lane, and the bit deinterleaver holds its first cells
-  45 cycles (40 reach the demapper's input) while the 8PSK frame's last
-  parity bands are read, as in ``test-inpath colrow_back_to_back-38``. The
-  8PSK frame itself is held 6 cycles at the bit deinterleaver, which the
-  demapper's queue absorbs; the cause is not found. In the small build the
-  later frames also wait thousands of cycles for a slot.
-- ``test-top-large input_rate_memory``: the same in the large build.
-- ``test-top input_rate``: in the large build the bit deinterleaver holds
-  the memory lane's 8PSK normal 3/5 frame in DVB-S2 style for 7 cycles,
-  which the demapper's queue absorbs (the demapper takes every cell); the
-  cause is not found. The small build passes.
-- ``test-top-large input_rate``: the large-build run of the line above.
-- ``test-inpath colrow_back_to_back-38``: a column-row 16APSK 3/4 normal frame,
-  whose parity column starts at its first row, follows two 8PSK 3/5 normal
-  frames on the same lane at full pool rate. Its first cells wait about 90
-  cycles for the previous frame's held band and last parity band to be read,
-  because both frames share the lane's parity readers and band slots. The run
-  is kept out of ``sim-inpath``, which the mutant runs use.
+- ``test-top input_rate_memory``: in the small build four of the nine memory
+  frames (frames 3, 4, 7 and 8 of ``top_input_memory``) reach the demapper
+  2,414 to 23,834 cycles after the frame before them, with its input idle,
+  although the test counts their slot requests as answered within a cycle.
+  No cell is refused at the demapper or at the bit deinterleaver, and the
+  large build passes. The cause lies ahead of the demapper and was not
+  examined.
 
 Surviving mutants
 -----------------
@@ -113,10 +100,22 @@ These do not fail a test today.
   lands, and the result is known in the cycle after it, which is the earliest
   cycle of the stop decision. No test reaches the restart, and the logic is
   kept in case the result latency grows.
-- The bit deinterleaver's column-row slot-full stall is not reached by its
-  bench. The input stops with the chunk queue, which also stops the drain, so
-  the columns cannot get a whole row of chunks ahead of the drain; the stall
-  stays as a guard.
+- The bit deinterleaver's parity word queues cover a drain of about 160
+  cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
+  ``Q = 15``). That the drains stay below it is measured, not proved: at most
+  four words were queued in the unit bench at full pool rate
+  (``test-inpath``), and no cell was refused in ``input_rate`` with both
+  lanes busy. The bound with both lanes sharing the chunk queue was not
+  worked out.
+- A column-row frame with one parity group completes a word with every LLR,
+  so behind a long drain it could reach its own close with its own words still
+  queued. Those words keep landing during its drain by design, but no bench
+  run reaches the case (the bench counts it and found none).
+- The column-row slot-full stall and the boundary store's full-store wait were
+  removed as unreachable; the bound checker asserts in every simulation that
+  no chunk completes over a full slot and that a piece needing a store entry
+  finds one. Both rest on the bench runs and on the argument in
+  :doc:`architecture`, not on a proof.
 - At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
@@ -204,13 +203,13 @@ Missed targets
   small as the slack it sees allows. The register block's worst estimate
   path (+29 ps) is the code-slot header lookup from input to output port, and
   the cell input's (+16 ps) ends at the pool allocation request port; both
-  were left as they are. The netlist's own ideal-clock slack misses in the bit
-  deinterleaver (-62 ps, column-row stall into the input stage), and in the
-  whole builds by 204 ps (large, demapper) and 239 ps (small, sequencer
-  descriptor fetch). The whole builds were last synthesized before the final
-  changes to the bit deinterleaver's close logic and the pool's order queue
-  head, and before the demapper, the register block and the cell input were
-  pipelined further. No layout has been run.
+  were left as they are. The bit deinterleaver meets it
+  with ideal clocks too (+95 ps, ``make synth-bitdi``). The whole builds
+  missed with ideal clocks by 204 ps (large, demapper) and 239 ps (small,
+  sequencer descriptor fetch) when they were last synthesized, before the
+  demapper, the register block, the cell input and the bit deinterleaver were
+  pipelined further and before the bit deinterleaver's parity word queues.
+  No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -232,8 +231,9 @@ Features not built yet
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,
-  and has 47,338 flops in all (``make synth-bitdi``), not the tenth of the
-  earlier 192,000 that was asked for.
+  and has 53,870 flops in all (``make synth-bitdi``), not the tenth of the
+  earlier 192,000 that was asked for. The parity word queues add about 5,500
+  of them.
 - The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle
   and on a read of the word being written is not defined by their Liberty
   files; the RAM wrappers assume that read data holds until the next read and

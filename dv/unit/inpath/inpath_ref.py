@@ -360,6 +360,41 @@ def scenario(name, rng):
         f.append(Frame(rng, 0, 2, "8psk", 0, 108, True, mode=1, columns=3, demux=[1, 2, 0]))
         f.append(Frame(rng, 0, 3, "16apsk", 0, 135, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
         f.append(Frame(rng, 1, 4, "qam64", 1, 30, False))
+    elif name == "colrow_flush_start":
+        # 8PSK with K = 110 groups ends its first parity stream inside a word
+        # (second stream from parity group 30), so the close flushes a part
+        # word in the cycle that the next frame's header starts the lane
+        f.append(Frame(rng, 0, 1, "8psk", 0, 110, True, mode=1, columns=3, demux=[2, 0, 1]))
+        f.append(Frame(rng, 0, 2, "16apsk", 0, 135, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
+        f.append(Frame(rng, 0, 3, "8psk", 0, 110, True, mode=1, columns=3, demux=[1, 2, 0]))
+        f.append(Frame(rng, 0, 4, "8psk", 0, 110, True, mode=1, columns=3))
+        f.append(Frame(rng, 1, 5, "qam64", 1, 30, False))
+    elif name == "colrow_short_behind":
+        # short frames whose parity column starts at row 0 complete words
+        # fastest (Q = 15 and 9), here behind the longest drains: sequential
+        # Q = 135 and a column-row frame with three bands left at its close
+        f.append(Frame(rng, 0, 1, "qpsk", 0, 45, True))
+        f.append(Frame(rng, 0, 2, "8psk", 1, 30, True, mode=1, columns=3))
+        f.append(Frame(rng, 0, 3, "32apsk", 0, 135, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 4, "8psk", 1, 30, True, mode=1, columns=3, demux=[1, 2, 0]))
+        f.append(Frame(rng, 0, 5, "8psk", 0, 108, True, mode=1, columns=3))
+        f.append(Frame(rng, 0, 6, "32apsk", 1, 36, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 7, "qpsk", 0, 45, True))
+        f.append(Frame(rng, 0, 8, "16apsk", 1, 30, True, mode=1, columns=4))
+        f.append(Frame(rng, 1, 9, "qam16", 1, 30, False))
+    elif name == "colrow_drain_abort":
+        # the frame behind a draining frame is aborted after its tables, or
+        # refused at its close, and the next one starts while the pool still
+        # holds the chunk queue
+        f.append(Frame(rng, 0, 1, "32apsk", 0, 135, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 2, "8psk", 0, 108, True, mode=1, columns=3, abort_at=0))
+        f.append(Frame(rng, 0, 3, "32apsk", 0, 144, True, mode=1, columns=5, demux=[4, 3, 2, 1, 0]))
+        f.append(Frame(rng, 0, 4, "32apsk", 0, 135, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 5, "8psk", 1, 30, True, mode=1, columns=3, twists=[0, 0, 7], cells=1))
+        f.append(Frame(rng, 0, 6, "32apsk", 0, 144, True, mode=1, columns=5))
+        f.append(Frame(rng, 0, 7, "8psk", 0, 108, True, mode=1, columns=3, abort_at=40))
+        f.append(Frame(rng, 0, 8, "8psk", 1, 30, True, mode=1, columns=3))
+        f.append(Frame(rng, 1, 9, "qam64", 1, 30, False))
     elif name == "column_row_pieces":
         # 16 columns of 4,050 rows: column 1 starts 18 lanes into a chunk, and
         # twist 5 on column 0 ends its run one row before column 1's start
@@ -446,10 +481,11 @@ def gaps(name, frames):
     """Idle cycles kept before chosen beats: (beat index, cycles)."""
     if name != "colrow_setup_close":
         return []
-    # the second frame's last column word waits after a gap, and its only
-    # cell follows it at once
+    # the second frame's last column word waits after a gap, long enough for
+    # the first frame's end marker to leave, and its only cell follows it at
+    # once, so only the column setup holds the close
     first = len(frames[0].beats()[0])
-    return [(first + 1 + 63, 6)]
+    return [(first + 1 + 63, 10)]
 
 
 def cut_frames(name, rng):
