@@ -21,7 +21,6 @@ module mgz_ram_1r1w
 
   if (!MACROS || DEPTH * WIDTH <= FLOP_BITS) begin : g_flops
 
-    // a read of the address written in the same cycle returns the old word
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -30,9 +29,11 @@ module mgz_ram_1r1w
       end
     end
 
+    // a read of the word being written returns the new word, as the macro
+    // mapping does
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        rd_data <= (wr_en && wr_addr == rd_addr) ? wr_data : mem[rd_addr];
       end
     end
 
@@ -62,7 +63,8 @@ module mgz_ram_1r1w
     assign macro_rd_addr = MACRO_ADDR_W'(rd_addr);
     assign tiled_wr_data = TILED_W'(wr_data);
 
-    // the macro outputs hold between reads, so only the row select is kept
+    logic [WIDTH-1:0] macro_rd_data;
+
     if (ROWS > 1) begin : g_rows
       logic [ROW_W-1:0] read_row_q;
 
@@ -75,12 +77,36 @@ module mgz_ram_1r1w
         end
       end
 
-      assign rd_data = row_rd_data[read_row_q][WIDTH-1:0];
+      assign macro_rd_data = row_rd_data[read_row_q][WIDTH-1:0];
     end else begin : g_one_row
       assign write_row = '0;
-      assign read_row  = '0;
-      assign rd_data   = row_rd_data[0][WIDTH-1:0];
+      assign read_row = '0;
+      assign macro_rd_data = row_rd_data[0][WIDTH-1:0];
     end
+
+    // The macros define their output only in the cycle after a read of a word
+    // not being written. The wrapper keeps its own copy of the read data for
+    // the cycles after, and takes the write data on a read of the word being
+    // written, so both mappings behave alike.
+    logic read_direct_q;
+    logic [WIDTH-1:0] read_copy_q;
+    logic read_collision;
+
+    assign read_collision = rd_en && wr_en && wr_addr == rd_addr;
+
+    always_ff @(posedge clk) begin
+      read_direct_q <= rd_en && !read_collision;
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_collision) begin
+        read_copy_q <= wr_data;
+      end else if (read_direct_q) begin
+        read_copy_q <= macro_rd_data;
+      end
+    end
+
+    assign rd_data = read_direct_q ? macro_rd_data : read_copy_q;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
 

@@ -55,7 +55,8 @@ module mgz_ram_sp
     assign macro_addr  = MACRO_ADDR_W'(addr);
     assign tiled_wdata = TILED_W'(wdata);
 
-    // the macro outputs hold between reads, so only the row select is kept
+    logic [WIDTH-1:0] macro_rdata;
+
     if (ROWS > 1) begin : g_rows
       logic [ROW_W-1:0] read_row_q;
 
@@ -67,11 +68,28 @@ module mgz_ram_sp
         end
       end
 
-      assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+      assign macro_rdata = row_rdata[read_row_q][WIDTH-1:0];
     end else begin : g_one_row
       assign access_row = '0;
-      assign rdata = row_rdata[0][WIDTH-1:0];
+      assign macro_rdata = row_rdata[0][WIDTH-1:0];
     end
+
+    // The macros define their output only in the cycle after a read, so the
+    // wrapper keeps its own copy of the read data for the cycles after.
+    logic read_direct_q;
+    logic [WIDTH-1:0] read_copy_q;
+
+    always_ff @(posedge clk) begin
+      read_direct_q <= en && !write;
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_direct_q) begin
+        read_copy_q <= macro_rdata;
+      end
+    end
+
+    assign rdata = read_direct_q ? macro_rdata : read_copy_q;
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
 

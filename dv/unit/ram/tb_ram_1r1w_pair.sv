@@ -126,13 +126,17 @@ module tb_ram_1r1w_pair #(
         end
       end
     end
+    // a read of the word being written returns the new word
     read_last <= 1'b0;
     if (rd_en) begin
-      expected       <= model[rd_addr];
-      expected_known <= written[rd_addr];
-      read_last      <= 1'b1;
-      if (wr_en && wr_addr == rd_addr && written[rd_addr]) begin
-        collisions <= collisions + 1;
+      read_last <= 1'b1;
+      if (wr_en && wr_addr == rd_addr) begin
+        expected       <= wr_data;
+        expected_known <= 1'b1;
+        collisions     <= collisions + 1;
+      end else begin
+        expected       <= model[rd_addr];
+        expected_known <= written[rd_addr];
       end
     end
     if (wr_en) begin

@@ -1,4 +1,6 @@
-// behavioural model: a read updates rd_out, which holds through writes and idle cycles
+// simulation model: the Liberty view defines read data only in the cycle
+// after a read, so a write or an idle cycle leaves rd_out unknown, and an
+// unknown enable or address spoils the whole array
 module fakeram_256x64 (
     input  logic        clk,
     input  logic        ce_in,
@@ -11,12 +13,18 @@ module fakeram_256x64 (
   logic [63:0] mem[256];
 
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
+    if ($isunknown(ce_in) || (ce_in && $isunknown({we_in, addr_in}))) begin
+      for (int word = 0; word < 256; word++) begin
+        mem[word] <= 'x;
       end
+      rd_out <= 'x;
+    end else if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      if (ce_in) begin
+        mem[addr_in] <= wd_in;
+      end
+      rd_out <= 'x;
     end
   end
 

@@ -1,5 +1,6 @@
-// behavioural model: a read of the word being written returns the old word,
-// and rdata_out holds until the next read
+// simulation model: the Liberty view defines read data only in the cycle
+// after a read of a word not being written, so any other cycle leaves
+// rdata_out unknown, and an unknown enable or address spoils what it may touch
 module fakeregfile_128x64 (
     input  logic        rclk,
     input  logic        ren_in,
@@ -14,15 +15,24 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
+  // write
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
+      for (int word = 0; word < 128; word++) begin
+        mem[word] <= 'x;
+      end
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
+  // read
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in === 1'b1 && !$isunknown(raddr_in) && !(wen_in !== 1'b0 && waddr_in === raddr_in)
+        && !(wen_in !== 1'b0 && $isunknown(waddr_in))) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
