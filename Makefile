@@ -16,7 +16,7 @@ $(addprefix lint-,$(BUILDS)): lint-%: rtl/mgz_%.f
 	$(SLANG) --quiet --top mgz_top -F $<
 
 # every suite prints its own "N passed, N failed" line; the runner adds them up
-TEST_SUITES ?= model-test test-ram test-regs test-cellin test-inpath test-poolout test-decoder test-decoder-small test-decoder-hazard test-decoder-issue test-bch test-top test-top-large
+TEST_SUITES ?= model-test test-ram test-regs test-cellin test-inpath test-poolout test-decoder test-decoder-small test-decoder-hazard test-decoder-issue test-bch test-top test-top-large test-top-macros test-top-macros-large
 
 test:
 	@BUILD=$(BUILD) dv/run_tests.sh $(TEST_SUITES)
