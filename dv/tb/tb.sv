@@ -95,12 +95,17 @@ module tb #(
   logic [STREAMS-1:0] irq_stream;
   logic irq_error;
 
+  // a synthesized netlist has its build's sizes and no parameters
+`ifdef MGZ_GATE_LEVEL
+  mgz_top u_dut (
+`else
   mgz_top #(
     .LANES(LANES),
     .STREAMS(STREAMS),
     .SLOTS(SLOTS),
     .CHIEN_PAR(CHIEN_PAR)
   ) u_dut (
+`endif
     .clk(clk),
     .rst_n(rst_n),
     .sat_clk(sat_clk),
@@ -324,7 +329,10 @@ module tb #(
   `include "tb_tests_frames.svh"
   `include "tb_tests_modes.svh"
   `include "tb_tests_periph.svh"
+  `include "tb_tests_gate.svh"
+`ifndef MGZ_GATE_LEVEL
   `include "tb_tests_perf.svh"
+`endif
 
   // each test file dispatches its own tests
   task automatic run_test(input string name);
@@ -332,7 +340,10 @@ module tb #(
     run_frames_test(name, found);
     if (!found) run_modes_test(name, found);
     if (!found) run_periph_test(name, found);
+    if (!found) run_gate_test(name, found);
+`ifndef MGZ_GATE_LEVEL
     if (!found) run_perf_test(name, found);
+`endif
     if (!found) tb_error($sformatf("unknown test '%s'", name));
   endtask
 
