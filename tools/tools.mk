@@ -4,6 +4,7 @@ GATESYN ?= gatesyn
 POPPY ?= poppy
 
 include tools/sim.mk
+include tools/gate.mk
 
 .PHONY: elab $(addprefix elab-,$(BUILDS))
 
