@@ -1,6 +1,6 @@
 # gate-level runs of the small build's synthesized netlist in the project's
-# simulator, four-state from unknown state, with the ASAP7 cell models and
-# the macro models; both run outside CI (make synth-top-small first)
+# simulator, four-state with the ASAP7 cell models and the macro models; both
+# run outside CI (make synth-top-small first)
 
 GATE_NETLIST ?= $(SYNTH_DIR)/small/top/mgz_top.v
 GATE_CELL_DIR = $(ASAP7_PLATFORM)/verilog/stdcell
@@ -22,12 +22,18 @@ GATE_RUN = $(POPPY) sim --top tb --timescale 1ps/1ps -nospecify --threads 2 --bu
 gate-check: synth-check-platform
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST): run make synth-top-small"; exit 1; }
 
-# control outputs known after reset, from an all-unknown start
+# control outputs known after reset, every flop and macro word unknown at
+# the start
 gate-reset: gate-check
 	@$(call tb_run,$(GATE_RUN),$(TOP_SIM_SEED),$(GATE_DIR)/logs,) reset_outputs_known
 
-# one frame test on the netlist
+# one frame test on the netlist, its flops started from random values as in
+# the RTL runs. From unknown flops the cell models' and-or gates carry the
+# pool's unwritten chunk queue into its subslot state, which the RTL and the
+# silicon never do.
+GATE_STATE_SEED ?= 1
+
 gate-sim: gate-check tb-vectors
-	@$(call tb_run,$(GATE_RUN),$(TOP_SIM_SEED),$(GATE_DIR)/logs,) mem_qpsk
+	@$(call tb_run,$(GATE_RUN) -initreg random:$(GATE_STATE_SEED),$(TOP_SIM_SEED),$(GATE_DIR)/logs,) mem_qpsk
 
 gate-reset gate-sim: TB_TIMEOUT = $(GATE_TIMEOUT)
