@@ -210,8 +210,9 @@ tag count as taken from the next cycle on, so the next piece of the same chunk,
 one cycle later, finds it. The drain sends one piece a cycle, so two pieces
 never meet in one lookup. This is a read-modify-write with one cycle between
 read and write. When the lookup reads
-the entry that the update writes in the same cycle, the RAM returns the old
-word, so the update takes the merged word it wrote instead. No other hazard
+the entry that the update writes in the same cycle, the update takes the
+merged word it wrote from its own register, which is also the word the RAM
+wrapper returns. No other hazard
 exists, because a read is used one cycle after it is issued and written back
 in that same cycle.
 
@@ -237,7 +238,13 @@ Memories
 
 All RAMs sit behind two wrappers, single-port and one-read one-write, with one
 cycle of read latency. Arrays over 4,096 bits map to the PDK's macros, smaller
-ones stay in flops.
+ones stay in flops. In both mappings the read data holds until the next read,
+and a read of the word being written in the same cycle returns the new word.
+The macros' views define their output only in the cycle after a read of a
+word not being written, so the macro mapping keeps a register of the read
+data, as wide as the wrapper's word, and loads it with the write data on such
+a read. In the small build this adds 13,262 flops and 2.3% of the area
+(``make synth-top-small``).
 
 ==========================  =========================  ==========================
 memory                      large build                ports

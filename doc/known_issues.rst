@@ -124,6 +124,20 @@ These do not fail a test today.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
+- The unit benches other than the RAM bench run the flop mapping of the RAM
+  wrappers only, so the macro models are simulated in the whole design by
+  the four tests of ``make test-top-macros`` and ``make
+  test-top-macros-large`` alone.
+- ``make gate-sim`` starts the netlist's flops from random values. From
+  unknown flops ``mem_qpsk`` fails on the netlist, because the cell models
+  carry the pool's unwritten chunk queue into a subslot state and from there
+  into ``m_axi_arvalid``, where the RTL keeps the state (see
+  :doc:`verification`). Resetting the chunk queue's subslot and kind fields
+  may remove it, which was not tried.
+- A comment in the bit deinterleaver's boundary store still says that a read
+  of the entry being written returns the old word. The wrapper now returns
+  the new word, which is the word that the merge forwards from its own
+  register, so the result is the same.
 
 Missed targets
 --------------
@@ -204,14 +218,23 @@ Features not built yet
 - ``make coverage`` and ``make pnr`` are not part of CI. ``make coverage``
   needs coverage builds of every unit bench and of the small top on top of
   CI's own builds, which does not fit the CI time on a 2-core machine.
-  ``make pnr``, the equivalence check of routed netlists and the gate-level
-  test have not been run.
+  ``make pnr`` and the equivalence check of routed netlists have not been
+  run.
+- The gate-level runs (``make gate-reset``, ``make gate-sim``) are not part
+  of CI and were run on the small build's synthesized netlist only, not on a
+  routed one and not on the large build. Both pass. The netlist was not
+  proved equal to the RTL.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,
   and has 47,338 flops in all (``make synth-bitdi``), not the tenth of the
   earlier 192,000 that was asked for.
-- The behaviour of the PDK's fakeram and fakeregfile macros on a write cycle
-  and on a read of the word being written is not defined by their Liberty
-  files; the RAM wrappers assume that read data holds until the next read and
-  that such a read returns the old word.
+- The PDK's macro views define read data only in the cycle after a read of
+  a word not being written. The RAM wrappers hold read data until the next
+  read and return the new word on a read of the word being written, so the
+  macro mapping keeps its own register of the read data, 13,262 flops and
+  2.3% of the small build's area (``make synth-top-small``), which a memory
+  with a holding output would not need. The kit's own Verilog models of the
+  macros are not used, because the fakeram ones OR the write data into the
+  word and those of fakeregfile_64x64 and fakeregfile_128x64 have the
+  one-port fakeram pins.

@@ -45,6 +45,15 @@ test stays in the suite and is named in :doc:`known_issues`. ``make
 mutants`` applies the deliberate test bugs of ``dv/mutants/mutants.tsv`` one
 at a time to a copy of the tree and runs the test named for each.
 
+The top-level tests run on the flop mapping of the RAM wrappers. ``make
+test-top-macros`` and ``make test-top-macros-large``, both part of ``make
+test``, run ``mem_qpsk``, ``both_lanes``, ``modes_psk`` and ``readback`` on
+the macro mapping that synthesis uses, with the macro models of
+``rtl/common/macros``. The models give unknown read data after a write or an
+idle cycle and on a register-file read of the word being written, because
+the macros' Liberty views define none of these, so a unit that relied on
+them would fail there. The RAM bench runs both mappings side by side.
+
 CI runs ``.ci/run``, which installs make and the Python packages, checks that
 every tool it calls is present, and runs ``make lint``, ``make test``, ``make
 elab``, ``make mutants``, ``make formal`` and ``make test-verilator``. The
@@ -257,3 +266,51 @@ All five pass (``make formal``). The ownership proof takes about three
 minutes of CPU time, the other three bounded proofs one minute or less each,
 and the reach check one and a half.
 
+
+Gate-level simulation
+---------------------
+
+``make synth-top-small`` writes the small build's netlist, and two runs take
+it through the project's simulator in four states, with the PDK's cell models,
+their timing paths and checks off, and the macro models. The testbench is the
+top-level one, built with ``MGZ_GATE_LEVEL`` defined, which leaves out the
+performance monitor and the bound checkers that look inside the units. Both
+runs are outside CI, because they need the netlist, whose synthesis took 4 to
+12 minutes here.
+
+``make gate-reset`` starts with every flop and every macro word unknown. Test
+``reset_outputs_known`` applies both resets, keeps the block idle for 2,000
+core cycles, writes and reads back one register and stays idle for 2,000 more.
+It fails on any unknown bit of the valid, ready, last, response and interrupt
+outputs of every port (``s_axil_awready``, ``s_axil_wready``,
+``s_axil_bvalid``, ``s_axil_bresp``, ``s_axil_arready``, ``s_axil_rvalid``,
+``s_axil_rresp``, ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_wlast``, ``m_axi_bready``, ``s_axis_tready``,
+``irq_stream`` and ``irq_error``), sampled on every core clock edge after both
+resets are released and on every satellite clock edge for ``s_axis_tready``.
+A netlist copy with an unknown value planted on ``irq_error`` fails it.
+
+``make gate-sim`` runs ``mem_qpsk`` on the netlist with every flop started
+from a random value, as the RTL runs
+start from a random state. Started from unknown flops instead, the run fails:
+about 4,360 cycles in, shortly after the first frame is posted,
+``m_axi_arvalid`` turns unknown. The pool's two-entry chunk queue holds
+unknown data until the bit deinterleaver writes it, and the subslot field of
+its head selects the subslot state that an end-of-frame chunk updates. The
+RTL uses that select only together with the head's valid, which is low, so
+for every value of the unknown bits the netlist keeps the subslot state. The
+cell models, which evaluate the synthesized and-or cells one at a time, give
+an unknown state instead, and it reaches the cell input's ring reader
+through the pool's room signal. The netlist was not proved equal to the RTL,
+so this rests on the RTL's four-state run of ``mem_qpsk``, which passes, and
+on the random-start run above.
+
+=====================  ======================================  ==========
+run                    result                                  wall time
+=====================  ======================================  ==========
+``make gate-reset``    pass, 4,018 core cycles checked         5 s
+``make gate-sim``      pass, 753 checks in 162,924 cycles      8 min
+=====================  ======================================  ==========
+
+The netlist run was made on the RTL of this release with the RAM wrappers'
+read data registers, synthesized at 662,972 cells and 126,442 flops.
