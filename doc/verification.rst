@@ -309,7 +309,7 @@ on the random-start run above.
 run                    result                                  wall time
 =====================  ======================================  ==========
 ``make gate-reset``    pass, 4,018 core cycles checked         5 s
-``make gate-sim``      pass, 753 checks in 162,924 cycles      8 min
+``make gate-sim``      pass, 753 checks in 162,924 cycles      6 min
 =====================  ======================================  ==========
 
 The netlist run was made on the RTL of this release with the RAM wrappers'
