@@ -1,6 +1,9 @@
 # synthesis of each unit and of the whole large build at the slow corner
 
 SYNTH_UNITS := regs cellin demap bitdi pool seq ldpc bch out
+# units also run with the small build's parameters, and the parameters they take
+SMALL_UNITS := seq ldpc
+SMALL_UNIT_PARAMETERS := LANES
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_LIST ?= rtl/mgz_large.f
 SYNTH_THREADS ?= $(shell nproc)
@@ -23,6 +26,7 @@ synth_sdc = $(or $(SYNTH_SDC_$(1)),syn/mgz_unit.sdc)
 synth_top = $(if $(filter top,$(1)),mgz_top,mgz_$(1))
 
 .PHONY: synth synth-units synth-top synth-top-small $(addprefix synth-,$(SYNTH_UNITS)) synth-check-platform
+.PHONY: $(addsuffix -small,$(addprefix synth-,$(SMALL_UNITS)))
 
 synth-check-platform:
 	@test -f $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -48,6 +52,11 @@ $(addprefix synth-,$(SYNTH_UNITS) top): synth-%: synth-check-platform
 # the whole small build, in build/synth/small/top/
 synth-top-small:
 	@$(MAKE) --no-print-directory SYNTH_LIST=rtl/mgz_small.f SYNTH_DIR=$(SYNTH_DIR)/small synth-top
+
+# a unit with the small build's parameters, in build/synth/small/<unit>/
+$(addsuffix -small,$(addprefix synth-,$(SMALL_UNITS))): synth-%-small:
+	@SYNTH_UNIT_PARAMETERS="$(SMALL_UNIT_PARAMETERS)" $(MAKE) --no-print-directory \
+		SYNTH_LIST=rtl/mgz_small.f SYNTH_DIR=$(SYNTH_DIR)/small synth-$*
 
 # every unit, then one table; a unit that fails is listed and fails the target
 synth-units:

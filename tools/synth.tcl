@@ -19,7 +19,12 @@ foreach line [split [read $list_channel] "\n"] {
     continue
   }
   if {[string match "-G*" $word]} {
-    lappend parameters -parameter [string range $word 2 end]
+    # a unit run of a build keeps only the parameters that the unit has
+    set parameter [string range $word 2 end]
+    set name [lindex [split $parameter =] 0]
+    if {![info exists ::env(SYNTH_UNIT_PARAMETERS)] || $name in $::env(SYNTH_UNIT_PARAMETERS)} {
+      lappend parameters -parameter $parameter
+    }
   } else {
     lappend sources [file join $list_dir $word]
   }
