@@ -83,10 +83,10 @@ module mgz_seq
   /* verilator lint_off UNUSEDSIGNAL */
   track_t report_rec;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic restart;
   logic front_halt;
   logic accept;
   logic table_error;
+  logic table_fault;
 
   // front frame settings
   logic [ITER_W-1:0] offer_cap;
@@ -94,10 +94,6 @@ module mgz_seq
   logic [ITER_W-1:0] budget_q;
   mgz_minsum_e ms_mode_q;
   logic [3:0] ms_param_q;
-  logic [DESC_ADDR_W-1:0] desc_base_q;
-  logic [DESC_ADDR_W:0] desc_count_q;
-  logic [LAYER_W-1:0] layers_q;
-  logic is_short_q;
 
   // window
   entry_t [BUF_DEPTH-1:0] buf_q;
@@ -210,7 +206,9 @@ module mgz_seq
   logic iter_end_held_q;
 
   assign conv_front = iter_event && !iter_to_back && ldpc_seq_wb.converged && front_valid_q;
-  assign hold = squash_q | squash_n | conv_front | restart | table_error;
+  // a start comes only with no frame in front, where hold is not read, so
+  // hold takes the table fault without the start mask
+  assign hold = squash_q | squash_n | conv_front | table_fault;
 
   assign slot_now    = cont_q ? cont_slot_q : pick;
   assign entry_now   = buf_q[slot_now];
@@ -311,21 +309,17 @@ module mgz_seq
     running_n      = running_q;
     err_squashed_n = err_squashed_q;
     squash_n       = 1'b0;
-    restart        = 1'b0;
     front_halt     = 1'b0;
     report_n       = 1'b0;
     report_rec     = back_q;
 
+    // a frame leaves for the back only after the stop decision, which comes
+    // no earlier than its previous iteration's result, so the back frame
+    // never has a speculative iteration to squash (a_back_no_speculation)
     if (iter_event) begin
       if (iter_to_back) begin
         back_n.done = back_q.done + 1'b1;
         back_n.converged = ldpc_seq_wb.converged;
-        if (ldpc_seq_wb.converged && (back_q.started > back_n.done)) begin
-          // the speculative iteration and everything behind it go
-          squash_n = 1'b1;
-          back_n.started = back_n.done;
-          restart = front_valid_q;
-        end
       end else if (front_valid_q) begin
         front_n.done = front_q.done + 1'b1;
         front_n.converged = ldpc_seq_wb.converged;
@@ -365,20 +359,8 @@ module mgz_seq
       front_n.started = started_after;
     end
 
-    if (restart) begin
-      front_n.started   = '0;
-      front_n.done      = '0;
-      front_n.hd_done   = '0;
-      front_n.stopped   = 1'b0;
-      front_n.err       = 1'b0;
-      front_n.converged = 1'b0;
-      running_n         = 1'b1;
-      err_squashed_n    = 1'b0;
-      front_halt        = 1'b0;
-    end
-
     // a table error waits for the frame ahead, then clears its own work
-    if (front_valid_q && front_q.err && !back_valid_q && !restart) begin
+    if (front_valid_q && front_q.err && !back_valid_q) begin
       if (!err_squashed_q) begin
         squash_n = 1'b1;
         err_squashed_n = 1'b1;
@@ -394,7 +376,7 @@ module mgz_seq
         report_rec = back_n;
         back_valid_n = 1'b0;
       end
-    end else if (front_valid_q && front_n.stopped && !front_n.err && !restart) begin
+    end else if (front_valid_q && front_n.stopped && !front_n.err) begin
       back_n = front_n;
       back_valid_n = 1'b1;
       front_valid_n = 1'b0;
@@ -441,10 +423,6 @@ module mgz_seq
       budget_q <= pool_seq_frame.frame.iter_budget;
       ms_mode_q <= pool_seq_frame.frame.code.ms_mode;
       ms_param_q <= pool_seq_frame.frame.code.ms_param;
-      desc_base_q <= pool_seq_frame.frame.code.desc_base;
-      desc_count_q <= pool_seq_frame.frame.code.desc_count;
-      layers_q <= pool_seq_frame.frame.code.layers;
-      is_short_q <= pool_seq_frame.frame.is_short;
     end
   end
 
@@ -454,27 +432,15 @@ module mgz_seq
   logic fetch_adopt;
   logic fetch_stop;
   logic halt_keep;
-  logic [ITER_W-1:0] fetch_cap;
   logic fetch_start;
-  logic fetch_bypass;
-  logic [DESC_ADDR_W-1:0] fetch_base;
-  logic [DESC_ADDR_W:0] fetch_count;
-  logic [LAYER_W-1:0] fetch_layers;
-  logic fetch_short;
 
   assign offer_cap = (pool_seq_frame.frame.iter_cap == '0) ? ITER_W'(1) :
       pool_seq_frame.frame.iter_cap;
   assign halt_keep = fetch_chained && select_stop && front_valid_q && running_q && !hold &&
       (front_q.bypass || (front_q.started >= cap_q));
-  assign fetch_start = (accept & ~fetch_chained) | restart;
+  assign fetch_start = accept & ~fetch_chained;
   assign fetch_adopt = accept & fetch_chained;
   assign fetch_stop = front_halt & ~halt_keep;
-  assign fetch_cap = accept ? offer_cap : cap_q;
-  assign fetch_bypass = accept ? pool_seq_frame.frame.bypass : front_q.bypass;
-  assign fetch_base = accept ? pool_seq_frame.frame.code.desc_base : desc_base_q;
-  assign fetch_count = accept ? pool_seq_frame.frame.code.desc_count : desc_count_q;
-  assign fetch_layers = accept ? pool_seq_frame.frame.code.layers : layers_q;
-  assign fetch_short = accept ? pool_seq_frame.frame.is_short : is_short_q;
   assign fetch_allow = (buf_count_q + BUF_W'(fetch_inflight)) < BUF_W'(BUF_DEPTH);
 
   mgz_seq_fetch #(
@@ -485,12 +451,6 @@ module mgz_seq
     .start                 (fetch_start),
     .stop                  (fetch_stop),
     .allow                 (fetch_allow),
-    .bypass                (fetch_bypass),
-    .desc_base             (fetch_base),
-    .desc_count            (fetch_count),
-    .layers                (fetch_layers),
-    .is_short              (fetch_short),
-    .cap                   (fetch_cap),
     .adopt                 (fetch_adopt),
     .next_valid            (pool_seq_valid),
     .next_bypass           (pool_seq_frame.frame.bypass),
@@ -511,6 +471,7 @@ module mgz_seq
     .arrive_lseq           (arrive_entry.lseq),
     .arrive_position       (arrive_entry.position),
     .arrive_final          (arrive_entry.final_desc),
+    .table_fault           (table_fault),
     .table_error           (table_error)
   );
 
@@ -518,8 +479,8 @@ module mgz_seq
   logic flush;
   logic window_flush;
 
-  assign flush        = front_halt | restart | accept;
-  assign window_flush = fetch_stop | restart | fetch_start;
+  assign flush        = front_halt | accept;
+  assign window_flush = fetch_stop | fetch_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -562,7 +523,7 @@ module mgz_seq
       lil_issued_q   <= 1'b0;
       final_issued_q <= 1'b0;
       iter_closed_q  <= 1'b0;
-      if (restart || accept) begin
+      if (accept) begin
         touched_q <= '0;
       end
     end else if (go) begin

@@ -24,6 +24,8 @@ module mgz_seq_chk
   input logic                                         squash_q,
   input logic                                         front_valid_q,
   input logic                                         back_valid_q,
+  input logic            [    ITER_W-1:0]             back_started,
+  input logic            [    ITER_W-1:0]             back_done,
   input logic                                         iter_event,
   input logic                                         running_q,
   input logic                                         hold,
@@ -89,6 +91,12 @@ module mgz_seq_chk
   a_iter_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) iter_event |-> front_valid_q || back_valid_q);
 
+  // a frame reaches the back with at most its last iteration pending, so a
+  // converged result there never has a speculative iteration behind it
+  a_back_no_speculation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    back_valid_q |-> (back_started == back_done) || (back_started == back_done + 1'b1));
+
   a_hd_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) hd_event |-> front_valid_q || back_valid_q);
 
@@ -141,6 +149,8 @@ bind mgz_seq mgz_seq_chk #(
   .squash_q              (squash_q),
   .front_valid_q         (front_valid_q),
   .back_valid_q          (back_valid_q),
+  .back_started          (back_q.started),
+  .back_done             (back_q.done),
   .iter_event            (iter_event),
   .running_q             (running_q),
   .hold                  (hold),

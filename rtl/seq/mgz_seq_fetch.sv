@@ -10,12 +10,6 @@ module mgz_seq_fetch
   input  logic                        start,
   input  logic                        stop,
   input  logic                        allow,
-  input  logic                        bypass,
-  input  logic      [DESC_ADDR_W-1:0] desc_base,
-  input  logic      [  DESC_ADDR_W:0] desc_count,
-  input  logic      [    LAYER_W-1:0] layers,
-  input  logic                        is_short,
-  input  logic      [     ITER_W-1:0] cap,
   input  logic                        adopt,
   input  logic                        next_valid,
   input  logic                        next_bypass,
@@ -36,6 +30,7 @@ module mgz_seq_fetch
   output logic      [     LSEQ_W-1:0] arrive_lseq,
   output logic      [      IDX_W-1:0] arrive_position,
   output logic                        arrive_final,
+  output logic                        table_fault,
   output logic                        table_error
 );
 
@@ -61,11 +56,11 @@ module mgz_seq_fetch
   logic ended_q;
   logic chained_q;
   logic first_q;
-  logic count_bad;
   logic next_bad;
   logic start_error_q;
   logic fault_pending_q;
   logic request;
+  logic chain_offer;
   logic chain;
   logic cancel;
 
@@ -106,12 +101,11 @@ module mgz_seq_fetch
     end
   endfunction
 
-  assign count_bad = (desc_count == '0) || (desc_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
   assign next_bad = (next_count == '0) || (next_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
   assign cancel = stop | table_error;
   assign request = active_q & ~ended_q & allow & ~cancel & ~start;
-  assign chain     = active_q & ended_q & ~chained_q & next_valid & (next_bypass | ~next_bad) &
-      ~cancel & ~start;
+  assign chain_offer = active_q & ended_q & ~chained_q & next_valid & (next_bypass | ~next_bad);
+  assign chain = chain_offer & ~cancel & ~start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,10 +120,10 @@ module mgz_seq_fetch
       first_q         <= 1'b0;
       pipe_valid_q    <= '0;
     end else begin
-      start_error_q <= (start & ~bypass & count_bad) | (adopt & (fault_pending_q | ahead_fault));
+      start_error_q <= (start & ~next_bypass & next_bad) | (adopt & (fault_pending_q | ahead_fault));
       if (start) begin
-        active_q        <= bypass | ~count_bad;
-        bypass_q        <= bypass;
+        active_q        <= next_bypass | ~next_bad;
+        bypass_q        <= next_bypass;
         next_q          <= '0;
         pass_q          <= ITER_W'(1);
         ended_q         <= 1'b0;
@@ -179,17 +173,16 @@ module mgz_seq_fetch
     end
   end
 
+  // the walk's parameters load on every offer that could chain, since a
+  // cancel or a start in the same cycle leaves them unread; this keeps the
+  // table checks out of their enables
   always_ff @(posedge clk) begin
-    if (start) begin
-      base_q <= desc_base;
-      cap_q  <= cap;
-      last_q <= list_last(bypass, is_short, desc_count);
-    end else if (chain) begin
+    if (start || chain_offer) begin
       base_q <= next_base;
       cap_q  <= next_cap;
       last_q <= list_last(next_bypass, next_short, next_count);
     end
-    if (chain) begin
+    if (chain_offer) begin
       chain_base_q     <= next_base;
       chain_count_q    <= next_count;
       chain_short_q    <= next_short;
@@ -264,10 +257,10 @@ module mgz_seq_fetch
 
   always_ff @(posedge clk) begin
     if (start) begin
-      arrive_bypass_q <= bypass;
-      arrive_last_q   <= list_last(bypass, is_short, desc_count);
-      layers_q        <= layers;
-      groups_q        <= is_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
+      arrive_bypass_q <= next_bypass;
+      arrive_last_q   <= list_last(next_bypass, next_short, next_count);
+      layers_q        <= next_layers;
+      groups_q        <= next_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
     end else if (arrive && arrive_first) begin
       arrive_bypass_q <= pending_bypass_q;
       arrive_last_q   <= pending_last_q;
@@ -306,6 +299,8 @@ module mgz_seq_fetch
 
   assign ahead_now   = chained_q & (ahead_q | arrive_first);
   assign ahead_fault = arrive & ahead_now & (|fault);
+  // the fault without the start mask, for a frame that is already running
+  assign table_fault = start_error_q | (arrive & (|fault) & ~ahead_now);
   assign table_error = start_error_q | (arrive & (|fault) & ~ahead_now & ~start);
 
   always_ff @(posedge clk or negedge rst_n) begin

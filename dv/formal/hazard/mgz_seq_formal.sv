@@ -335,6 +335,22 @@ module mgz_seq_formal
     end
   end
 
+  // a run in progress was whole in the window when it started: its last
+  // entry closes the layer, or the entry behind it is no repeat
+  logic [4:0] run_tail;
+
+  assign run_tail = 5'(u_seq.cont_slot_q) + 5'(u_seq.run_left_q);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && u_seq.cont_q) begin
+      i_run_whole :
+      assert ((run_tail < 5'(u_seq.buf_count_q)) &&
+              (u_seq.buf_q[run_tail[2:0]].desc.last_in_layer ||
+               ((run_tail + 5'd1 < 5'(u_seq.buf_count_q)) &&
+                !u_seq.buf_q[3'(run_tail + 5'd1)].desc.repeat_group)));
+    end
+  end
+
   always_ff @(posedge clk) begin
     // a stopped frame leaves the window and the fetch idle, unless the next
     // frame's descriptors are being fetched ahead
@@ -415,6 +431,7 @@ module mgz_seq_formal
       c_repeat : cover (seq_ldpc_issue_valid && seq_ldpc_issue.repeat_group);
       c_squash : cover (seq_ldpc_squash && (wb_count_q != '0));
       c_ahead : cover (u_seq.fetch_adopt && (u_seq.buf_count_q != '0));
+      c_back_pending : cover (u_seq.back_valid_q && (u_seq.back_q.started != u_seq.back_q.done));
     end
   end
 
@@ -441,6 +458,13 @@ module mgz_seq_formal
     end
     if (rst_n) begin
       a_env_room : assert (!(seq_ldpc_issue_valid && (wb_count_q == (WB_PTR_W + 1)'(WB_DEPTH))));
+    end
+    // a stopped frame has at most its last iteration pending, so a converged
+    // result never leaves a speculative iteration behind the front frame
+    if (rst_n && u_seq.back_valid_q) begin
+      a_back_no_speculation :
+      assert ((u_seq.back_q.started == u_seq.back_q.done) ||
+              (u_seq.back_q.started == u_seq.back_q.done + 1'b1));
     end
   end
 
