@@ -36,9 +36,11 @@ common/mgz_rst_sync.sv
 common/mgz_sync.sv
 demap/mgz_demap.sv
 ldpc/mgz_ldpc.sv
+ldpc/mgz_ldpc_correct.sv
 ldpc/mgz_ldpc_cnu.sv
 ldpc/mgz_ldpc_commit.sv
 ldpc/mgz_ldpc_min_gen.sv
+ldpc/mgz_ldpc_issue_decode.sv
 ldpc/mgz_ldpc_rotate.sv
 out/mgz_out.sv
 out/mgz_out_pack.sv

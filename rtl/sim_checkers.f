@@ -5,6 +5,7 @@ bitdi/mgz_bitdi_rows_chk.sv
 cellin/mgz_cellin_chk.sv
 demap/mgz_demap_chk.sv
 ldpc/mgz_ldpc_chk.sv
+ldpc/mgz_ldpc_rotate_chk.sv
 out/mgz_out_chk.sv
 pool/mgz_pool_chk.sv
 regs/mgz_regs_chk.sv

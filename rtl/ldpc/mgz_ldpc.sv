@@ -20,7 +20,6 @@ module mgz_ldpc
 
   localparam int unsigned WORDS = CIRC_SIZE / LANES;
   localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-  localparam int unsigned WORD_SHIFT = $clog2(WORDS);
   localparam int unsigned ROT_W = $clog2(LANES);
   localparam int unsigned IDX_W = DEGREE_W - 1;
   localparam int unsigned MSG_W = 2 * CMAG_W + IDX_W + 1;
@@ -37,7 +36,6 @@ module mgz_ldpc
   localparam int unsigned LQ_ADDR_W = $clog2(LQ_DEPTH * WORDS);
   localparam int unsigned QLANE_W = APP_W + 1;
   localparam int unsigned MSG_ROW_W = LANES * MSG_W;
-  localparam int unsigned SUM_W = SHIFT_W + 1;
   localparam logic signed [APP_W-1:0] APP_HIGH = APP_W'(APP_MAX);
   localparam logic signed [APP_W-1:0] APP_LOW = -APP_W'(APP_MAX);
 
@@ -77,22 +75,28 @@ module mgz_ldpc
   logic squash;
 
   // issue decode
-  logic [SUM_W-1:0] issue_sum;
-  logic [SUM_W-1:0] issue_coarse;
   ctrl_t issue_ctrl;
   logic issue_first;
+  logic [WORD_W-1:0] issue_word;
+  logic [ROT_W-1:0] issue_amount;
+
+  mgz_ldpc_issue_decode #(
+    .LANES  (LANES),
+    .WORDS  (WORDS),
+    .SHIFT_W(SHIFT_W)
+  ) u_issue_decode (
+    .quarter(seq_ldpc_issue.quarter),
+    .shift  (seq_ldpc_issue.shift),
+    .word   (issue_word),
+    .amount (issue_amount)
+  );
 
   always_comb begin
-    issue_sum = SUM_W'(seq_ldpc_issue.quarter) + SUM_W'(seq_ldpc_issue.shift);
-    issue_coarse = issue_sum >> WORD_SHIFT;
-    if (issue_coarse >= SUM_W'(LANES)) begin
-      issue_coarse = issue_coarse - SUM_W'(LANES);
-    end
     issue_ctrl.subslot      = seq_ldpc_issue.subslot;
     issue_ctrl.group        = seq_ldpc_issue.group;
     issue_ctrl.quarter      = WORD_W'(seq_ldpc_issue.quarter);
-    issue_ctrl.word         = (WORDS > 1) ? WORD_W'(issue_sum) : '0;
-    issue_ctrl.amount       = ROT_W'(issue_coarse);
+    issue_ctrl.word         = issue_word;
+    issue_ctrl.amount       = issue_amount;
     issue_ctrl.first_touch  = seq_ldpc_issue.first_touch;
     issue_ctrl.first_iter   = seq_ldpc_issue.first_iter;
     issue_ctrl.layer_last   = seq_ldpc_issue.layer_last;
@@ -208,7 +212,9 @@ module mgz_ldpc
     .out_data (shuffled_f5)
   );
 
-  // check-message and edge-sign reads, stage 4
+  // check-message and edge-sign reads, stage 3; the old message is formed
+  // and registered in stage 4, because the memories of the small build are
+  // deep enough for a row select behind their read flops
   logic msg_rd_en;
   logic [MSG_ADDR_W-1:0] msg_rd_addr;
   logic [LANES-1:0][MSG_W-1:0] msg_rd_data;
@@ -240,10 +246,10 @@ module mgz_ldpc
     end
   endfunction
 
-  assign msg_rd_en = fwd_valid_q[4] & ~fwd_ctrl_q[4].first_iter & ~fwd_ctrl_q[4].copy;
-  assign msg_rd_addr = msg_address(fwd_ctrl_q[4].layer, fwd_ctrl_q[4].quarter);
+  assign msg_rd_en = fwd_valid_q[3] & ~fwd_ctrl_q[3].first_iter & ~fwd_ctrl_q[3].copy;
+  assign msg_rd_addr = msg_address(fwd_ctrl_q[3].layer, fwd_ctrl_q[3].quarter);
   assign sign_rd_en = msg_rd_en;
-  assign sign_rd_addr = sign_address(fwd_ctrl_q[4].circ, fwd_ctrl_q[4].quarter);
+  assign sign_rd_addr = sign_address(fwd_ctrl_q[3].circ, fwd_ctrl_q[3].quarter);
 
   mgz_ram_1r1w #(
     .DEPTH(MSG_DEPTH),
@@ -271,31 +277,69 @@ module mgz_ldpc
     .rd_data(sign_rd_data)
   );
 
-  // old message and variable-to-check value, stage 5
-  logic [LANES-1:0][CMAG_W-1:0] mag_f6;
-  logic [LANES-1:0] sign_f6;
-  logic [LANES-1:0] hard_f6;
-  logic [LANES-1:0] present_f6;
-  logic [LANES-1:0][QLANE_W-1:0] qlane_f6;
+  // old message, stage 4
   logic [LANES-1:0] old_present;
   logic [LANES-1:0] old_zero;
   logic [LANES-1:0][LLR_W-1:0] old_msg;
+  logic [LANES-1:0][LLR_W-1:0] old_msg_f5;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_old_zero
-    assign old_present[lane] = ~(fwd_ctrl_q[5].staircase && (fwd_ctrl_q[5].quarter == '0) &&
+    assign old_present[lane] = ~(fwd_ctrl_q[4].staircase && (fwd_ctrl_q[4].quarter == '0) &&
                                  (lane == 0));
-    assign old_zero[lane] = fwd_ctrl_q[5].first_iter | fwd_ctrl_q[5].copy | ~old_present[lane];
+    assign old_zero[lane] = fwd_ctrl_q[4].first_iter | fwd_ctrl_q[4].copy | ~old_present[lane];
   end
 
   mgz_ldpc_min_gen #(
     .LANES(LANES)
   ) u_min_gen_old (
     .row_msg      (msg_rd_data),
-    .edge_position(fwd_ctrl_q[5].position),
+    .edge_position(fwd_ctrl_q[4].position),
     .edge_sign    (sign_rd_data),
     .edge_zero    (old_zero),
     .edge_msg     (old_msg)
   );
+
+  // the correction of every magnitude is tabled here once for all lanes, so
+  // that stage 5 only looks it up
+  localparam int unsigned MAGNITUDES = 1 << CMAG_W;
+
+  logic [MAGNITUDES-1:0][CMAG_W-1:0] magnitude_all;
+  logic [MAGNITUDES-1:0][CMAG_W-1:0] correction;
+  logic [MAGNITUDES-1:0][CMAG_W-1:0] correction_f5;
+
+  for (genvar value = 0; value < MAGNITUDES; value++) begin : g_magnitude
+    assign magnitude_all[value] = CMAG_W'(value);
+  end
+
+  mgz_ldpc_correct #(
+    .LANES(MAGNITUDES)
+  ) u_correct (
+    .ms_mode  (fwd_mode_q[4]),
+    .ms_param (fwd_param_q[4]),
+    .magnitude(magnitude_all),
+    .corrected(correction)
+  );
+
+  always_ff @(posedge clk) begin
+    if (fwd_valid_q[4]) begin
+      old_msg_f5    <= old_msg;
+      correction_f5 <= correction;
+    end
+  end
+
+  // variable-to-check value, stage 5
+  logic [LANES-1:0][CMAG_W-1:0] mag_f6;
+  logic [LANES-1:0] sign_f6;
+  logic [LANES-1:0] hard_f6;
+  logic [LANES-1:0] present_f6;
+  logic [LANES-1:0][QLANE_W-1:0] qlane_f6;
+  logic [LANES-1:0][CMAG_W-1:0] mag_f5;
+  logic [LANES-1:0] present_f5;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_present
+    assign present_f5[lane] = ~(fwd_ctrl_q[5].staircase && (fwd_ctrl_q[5].quarter == '0) &&
+                                (lane == 0));
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_vnode
     logic signed [LLR_W-1:0] r_old;
@@ -304,7 +348,7 @@ module mgz_ldpc
     logic [APP_W-1:0] q_abs;
     logic [QLANE_W-1:0] qlane;
 
-    assign r_old = $signed(old_msg[lane]);
+    assign r_old = $signed(old_msg_f5[lane]);
 
     always_comb begin
       difference = (APP_W + 1)'($signed(shuffled_f5[lane])) - (APP_W + 1)'(r_old);
@@ -325,12 +369,14 @@ module mgz_ldpc
       end
     end
 
+    assign mag_f5[lane] = (q_abs > APP_W'(LLR_MAX)) ? CMAG_W'(LLR_MAX) : q_abs[CMAG_W-1:0];
+
     always_ff @(posedge clk) begin
       if (fwd_valid_q[5]) begin
-        mag_f6[lane]     <= (q_abs > APP_W'(LLR_MAX)) ? CMAG_W'(LLR_MAX) : q_abs[CMAG_W-1:0];
+        mag_f6[lane]     <= correction_f5[mag_f5[lane]];
         sign_f6[lane]    <= q[APP_W-1];
         hard_f6[lane]    <= shuffled_f5[lane][APP_W-1];
-        present_f6[lane] <= old_present[lane];
+        present_f6[lane] <= present_f5[lane];
         qlane_f6[lane]   <= qlane;
       end
     end
@@ -617,6 +663,7 @@ module mgz_ldpc
     .stage_quarter       (wb5_ctrl.quarter),
     .stage_layer_last    (wb5_ctrl.layer_last),
     .stage_iter_last     (wb5_ctrl.iter_last),
+    .stage_first_iter    (wb5_ctrl.first_iter),
     .stage_run_last      (wb5_ctrl.run_last),
     .stage_repeat        (wb5_ctrl.repeat_group),
     .stage_held          (wb_held_q[5]),

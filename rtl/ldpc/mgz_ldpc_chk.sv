@@ -13,6 +13,8 @@ module mgz_ldpc_chk
   input logic                            rst_n,
   input logic                            seq_ldpc_issue_valid,
   input mgz_issue_t                      seq_ldpc_issue,
+  input logic       [               1:0] issue_word,
+  input logic       [ $clog2(LANES)-1:0] issue_amount,
   input logic                            seq_ldpc_squash,
   input logic                            app_wr_en,
   input logic       [       GROUP_W-1:0] app_wr_group,
@@ -20,17 +22,23 @@ module mgz_ldpc_chk
   input logic       [$clog2(LQ_DEPTH):0] lq_count,
   input logic                            qf_wr_en,
   input logic                            wb_fire,
+  input logic                            ldpc_seq_wb_valid,
+  input mgz_writeback_t                  ldpc_seq_wb,
   input logic                            ldpc_pool_hd_valid,
+  input logic       [     SUBSLOT_W-1:0] ldpc_pool_hd_subslot,
   input logic       [     CIRC_SIZE-1:0] ldpc_pool_hd_data
 );
 
   localparam int unsigned WORDS = CIRC_SIZE / LANES;
+  localparam int unsigned SUBSLOTS = 1 << SUBSLOT_W;
 
   typedef struct {
     int group;
     int quarter;
     bit layer_first;
     int issued;
+    int subslot;
+    bit iter_last;
   } issued_t;
 
   issued_t in_flight[$];
@@ -46,6 +54,8 @@ module mgz_ldpc_chk
   logic group_clear;
   logic order_ok;
   logic time_ok;
+  logic app_live_ok;
+  logic hd_live_ok;
 
   // writes counted here from the memory port itself, apart from the
   // sequencer's own counters
@@ -99,6 +109,8 @@ module mgz_ldpc_chk
           entry.quarter = int'(seq_ldpc_issue.quarter);
           entry.layer_first = seq_ldpc_issue.layer_first;
           entry.issued = cycle;
+          entry.subslot = int'(seq_ldpc_issue.subslot);
+          entry.iter_last = seq_ldpc_issue.iter_last;
           in_flight.push_back(entry);
           if (seq_ldpc_issue.layer_last && (seq_ldpc_issue.quarter == '0)) begin
             layer_ends.push_back(cycle);
@@ -141,6 +153,84 @@ module mgz_ldpc_chk
     end
   end
 
+  // squashed writes: once an iteration of a frame has converged, every
+  // circulant of that frame issued after it belongs to the speculative
+  // iteration and must leave neither an APP write nor a hard decision. The
+  // frame is followed by its subslot from the convergence notice until a new
+  // frame issues its first iteration there.
+  issued_t landed;
+  bit landed_valid;
+  bit app_closed[SUBSLOTS];
+  bit hd_closed[SUBSLOTS];
+  bit iter_results[$];
+  int end_subslot;
+  int hd_last_subslot;
+  logic reopen;
+  logic iter_converged;
+  logic hd_end;
+  logic hd_end_converged;
+
+  assign reopen = seq_ldpc_issue_valid && seq_ldpc_issue.first_iter &&
+      seq_ldpc_issue.layer_first && (seq_ldpc_issue.quarter == '0);
+  assign iter_converged = ldpc_seq_wb_valid && ldpc_seq_wb.iter_done && ldpc_seq_wb.converged;
+  assign hd_end = ldpc_seq_wb_valid && ldpc_seq_wb.hd_done;
+  assign hd_end_converged = hd_end && (iter_results.size() != 0) && iter_results[0];
+
+  // the write that lands now, as the order check above pops it
+  always_comb begin
+    landed_valid = app_wr_en && !seq_ldpc_squash && (in_flight.size() != 0);
+    landed = landed_valid ? in_flight[0] : '{default: 0};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      app_live_ok <= 1'b1;
+      hd_live_ok <= 1'b1;
+      end_subslot <= -1;
+      hd_last_subslot <= -1;
+      iter_results.delete();
+      for (int subslot = 0; subslot < SUBSLOTS; subslot++) begin
+        app_closed[subslot] <= 1'b0;
+        hd_closed[subslot]  <= 1'b0;
+      end
+    end else begin
+      app_live_ok <= 1'b1;
+      hd_live_ok  <= 1'b1;
+      if (landed_valid) begin
+        if (app_closed[landed.subslot] ||
+            (iter_converged && (landed.subslot == end_subslot))) begin
+          app_live_ok <= 1'b0;
+        end
+        if (landed.iter_last) begin
+          end_subslot <= landed.subslot;
+        end
+      end
+      if (ldpc_pool_hd_valid) begin
+        if (hd_closed[int'(ldpc_pool_hd_subslot)] ||
+            (hd_end_converged && (int'(ldpc_pool_hd_subslot) == hd_last_subslot))) begin
+          hd_live_ok <= 1'b0;
+        end
+        hd_last_subslot <= int'(ldpc_pool_hd_subslot);
+      end
+      if (ldpc_seq_wb_valid && ldpc_seq_wb.iter_done) begin
+        iter_results.push_back(ldpc_seq_wb.converged);
+        if (ldpc_seq_wb.converged && (end_subslot >= 0)) begin
+          app_closed[end_subslot] <= 1'b1;
+        end
+      end
+      if (hd_end && (iter_results.size() != 0)) begin
+        void'(iter_results.pop_front());
+        if (hd_end_converged && (hd_last_subslot >= 0)) begin
+          hd_closed[hd_last_subslot] <= 1'b1;
+        end
+      end
+      if (reopen) begin
+        app_closed[int'(seq_ldpc_issue.subslot)] <= 1'b0;
+        hd_closed[int'(seq_ldpc_issue.subslot)]  <= 1'b0;
+      end
+    end
+  end
+
   // no circulant reads a group with a write still in the pipeline, except a
   // repeated occurrence and the later quarters of the same circulant
   a_no_read_before_write :
@@ -167,6 +257,22 @@ module mgz_ldpc_chk
 
   a_write_schedule :
   assert property (@(posedge clk) disable iff (!rst_n) time_ok);
+
+  // no write of a squashed circulant reaches the APP memory or the pool
+  a_squashed_app_write :
+  assert property (@(posedge clk) disable iff (!rst_n) app_live_ok);
+
+  a_squashed_hd_write :
+  assert property (@(posedge clk) disable iff (!rst_n) hd_live_ok);
+
+  // the issue decode: lane l of quarter w reads row (l * WORDS + w + s) mod
+  // CIRC_SIZE of the group, as the rotate proof states it at 12 lanes
+  a_issue_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ldpc_issue_valid && (int'(seq_ldpc_issue.shift) < CIRC_SIZE) |->
+        (int'(issue_amount) < LANES) && (int'(issue_word) < WORDS) &&
+        (int'(issue_amount) * WORDS + ((WORDS > 1) ? int'(issue_word) : 0) ==
+         (int'(seq_ldpc_issue.quarter) + int'(seq_ldpc_issue.shift)) % CIRC_SIZE));
 
   a_qfifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) (qf_count <= ($clog2(
@@ -202,6 +308,8 @@ bind mgz_ldpc mgz_ldpc_chk #(
   .rst_n               (rst_n),
   .seq_ldpc_issue_valid(seq_ldpc_issue_valid),
   .seq_ldpc_issue      (seq_ldpc_issue),
+  .issue_word          (2'(issue_word)),
+  .issue_amount        (issue_amount),
   .seq_ldpc_squash     (seq_ldpc_squash),
   .app_wr_en           (app_wr_en),
   .app_wr_group        (commit_group),
@@ -209,6 +317,9 @@ bind mgz_ldpc mgz_ldpc_chk #(
   .lq_count            (lq_count_q),
   .qf_wr_en            (qf_wr_en),
   .wb_fire             (wb_fire),
+  .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
+  .ldpc_seq_wb         (ldpc_seq_wb),
   .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
+  .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
   .ldpc_pool_hd_data   (ldpc_pool_hd_data)
 );

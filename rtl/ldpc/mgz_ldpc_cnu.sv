@@ -25,7 +25,9 @@ module mgz_ldpc_cnu
 );
 
   // message row: [4:0] min1, [9:5] min2, [14:10] index of min1, [15] sign
-  // product; min1 and min2 are stored after the correction
+  // product; the magnitudes arrive corrected, which gives the same messages
+  // as correcting min1 and min2, because the correction never decreases with
+  // its input; an index may then differ only between equal corrected values
   localparam logic [CMAG_W-1:0] MAG_MAX = CMAG_W'(LLR_MAX);
   localparam logic [IDX_W-1:0] IDX_NONE = '1;
 
@@ -40,19 +42,18 @@ module mgz_ldpc_cnu
   acc_t [WORDS-1:0][LANES-1:0] acc_q;
   acc_t [LANES-1:0] acc_next;
   logic [LANES-1:0] row_fail;
+  logic [CMAG_W-1:0] start_mag;
 
-  function automatic logic [CMAG_W-1:0] correct(input logic [CMAG_W-1:0] value,
-                                                input mgz_minsum_e mode, input logic [3:0] param);
-    logic [CMAG_W+3:0] product;
-    logic [CMAG_W+3:0] scaled;
-    if (mode == MS_NORMALIZED) begin
-      product = (CMAG_W + 4)'(value) * (CMAG_W + 4)'(param);
-      scaled  = product >> 3;
-      correct = (scaled > (CMAG_W + 4)'(MAG_MAX)) ? MAG_MAX : scaled[CMAG_W-1:0];
-    end else begin
-      correct = ((CMAG_W + 1)'(value) > (CMAG_W + 1)'(param)) ? value - CMAG_W'(param) : '0;
-    end
-  endfunction
+  // a row starts from the corrected largest magnitude, which a layer of
+  // degree one leaves as its min2
+  mgz_ldpc_correct #(
+    .LANES(1)
+  ) u_start (
+    .ms_mode  (ms_mode),
+    .ms_param (ms_param),
+    .magnitude(MAG_MAX),
+    .corrected(start_mag)
+  );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     acc_t base;
@@ -60,7 +61,7 @@ module mgz_ldpc_cnu
 
     always_comb begin
       if (edge_first) begin
-        base = '{parity: 1'b0, sign: 1'b0, index: IDX_NONE, min2: MAG_MAX, min1: MAG_MAX};
+        base = '{parity: 1'b0, sign: 1'b0, index: IDX_NONE, min2: start_mag, min1: start_mag};
       end else begin
         base = acc_q[(WORDS>1)?edge_word : '0][lane];
       end
@@ -87,10 +88,7 @@ module mgz_ldpc_cnu
     end
 
     assign result_msg[lane] = {
-      acc_next[lane].sign,
-      acc_next[lane].index,
-      correct(acc_next[lane].min2, ms_mode, ms_param),
-      correct(acc_next[lane].min1, ms_mode, ms_param)
+      acc_next[lane].sign, acc_next[lane].index, acc_next[lane].min2, acc_next[lane].min1
     };
     assign row_fail[lane] = acc_next[lane].parity;
   end

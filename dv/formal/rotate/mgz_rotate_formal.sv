@@ -21,7 +21,6 @@ module mgz_rotate_formal #(
     input logic [  GROUP-1:0][WIDTH-1:0] in_group
 );
 
-  logic [SHIFT_W+1:0] sum;
   logic [1:0] word;
   logic [AMOUNT_W-1:0] amount;
   logic [LANES-1:0][WIDTH-1:0] word_data;
@@ -41,11 +40,18 @@ module mgz_rotate_formal #(
     assume (in_shift < SHIFT_W'(GROUP));
   end
 
-  // quarter-word path: word (w + s) mod 4 of the interleaved group, rotated
-  // by floor((w + s) / 4)
-  assign sum    = (SHIFT_W + 2)'(in_quarter) + (SHIFT_W + 2)'(in_shift);
-  assign word   = sum[1:0];
-  assign amount = AMOUNT_W'(sum >> 2);
+  // quarter-word path: the decoder's own issue decode picks the word of the
+  // interleaved group and the rotation amount
+  mgz_ldpc_issue_decode #(
+      .LANES  (LANES),
+      .WORDS  (WORDS),
+      .SHIFT_W(SHIFT_W)
+  ) u_issue_decode (
+      .quarter(in_quarter),
+      .shift  (in_shift),
+      .word   (word),
+      .amount (amount)
+  );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_word
     assign word_data[lane] = in_group[lane*WORDS+int'(word)];

@@ -8,13 +8,16 @@ DECODER_RTL := rtl/common/mgz_pkg.sv \
   rtl/seq/mgz_seq_report.sv \
   rtl/seq/mgz_seq_scan.sv \
   rtl/seq/mgz_seq.sv \
+  rtl/ldpc/mgz_ldpc_issue_decode.sv \
   rtl/ldpc/mgz_ldpc_rotate.sv \
+  rtl/ldpc/mgz_ldpc_correct.sv \
   rtl/ldpc/mgz_ldpc_cnu.sv \
   rtl/ldpc/mgz_ldpc_min_gen.sv \
   rtl/ldpc/mgz_ldpc_commit.sv \
   rtl/ldpc/mgz_ldpc.sv
 DECODER_CHK := rtl/seq/mgz_seq_chk.sv \
-  rtl/ldpc/mgz_ldpc_chk.sv
+  rtl/ldpc/mgz_ldpc_chk.sv \
+  rtl/ldpc/mgz_ldpc_rotate_chk.sv
 DECODER_SRC := $(DECODER_RTL) $(DECODER_CHK) $(DECODER_DIR)/tb_decoder.sv
 DECODER_GEN := $(DECODER_DIR)/gen_vectors.py $(DECODER_DIR)/ref_decoder.py \
   $(wildcard dv/model/mgzmodel/*.py)
