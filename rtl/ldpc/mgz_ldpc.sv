@@ -663,7 +663,6 @@ module mgz_ldpc
     .stage_quarter       (wb5_ctrl.quarter),
     .stage_layer_last    (wb5_ctrl.layer_last),
     .stage_iter_last     (wb5_ctrl.iter_last),
-    .stage_first_iter    (wb5_ctrl.first_iter),
     .stage_run_last      (wb5_ctrl.run_last),
     .stage_repeat        (wb5_ctrl.repeat_group),
     .stage_held          (wb_held_q[5]),

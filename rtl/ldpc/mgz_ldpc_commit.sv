@@ -16,7 +16,6 @@ module mgz_ldpc_commit
   input  logic           [   WORD_W-1:0]              stage_quarter,
   input  logic                                        stage_layer_last,
   input  logic                                        stage_iter_last,
-  input  logic                                        stage_first_iter,
   input  logic                                        stage_run_last,
   input  logic                                        stage_repeat,
   input  logic                                        stage_held,
@@ -47,7 +46,6 @@ module mgz_ldpc_commit
   logic [GROUP_W-1:0] wr_group_q;
   logic [WORD_W-1:0] wr_word_q;
   logic wr_iter_end_q;
-  logic wr_first_iter_q;
   logic wr_held_q;
   logic wr_changed_q;
   logic [LANES-1:0][APP_W-1:0] wr_data_q;
@@ -92,7 +90,6 @@ module mgz_ldpc_commit
       wr_group_q    <= stage_group;
       wr_word_q     <= stage_word;
       wr_iter_end_q <= stage_iter_last;
-      wr_first_iter_q <= stage_first_iter;
       wr_held_q     <= stage_held;
       wr_changed_q  <= stage_run_last & (|hard_change);
       wr_data_q     <= final_value;
@@ -107,14 +104,12 @@ module mgz_ldpc_commit
   logic converged_q;
   logic wr_step;
   logic [SUBSLOT_W-1:0] end_subslot_q;
-  logic drop_q;
   logic wr_drop;
 
-  // the sequencer's squash comes a cycle after the convergence result, so
-  // the speculative writes of the converged frame that reach this stage in
-  // the meantime are dropped here
-  assign wr_drop = (drop_q | (iter_done_q & converged_q)) & (wr_subslot_q == end_subslot_q) &
-      ~wr_first_iter_q;
+  // the sequencer's squash comes a cycle after the convergence result, so a
+  // speculative write of the converged frame that reaches this stage in the
+  // cycle of the result is dropped here
+  assign wr_drop = iter_done_q & converged_q & (wr_subslot_q == end_subslot_q);
   assign wr_commit    = wr_valid_q & ~squash & ~wr_drop;
   assign wr_iter_end  = wr_iter_end_q;
   assign wr_step      = wr_held_q & ~wr_changed_q;
@@ -122,18 +117,6 @@ module mgz_ldpc_commit
   assign commit_group = wr_group_q;
   assign commit_word  = wr_word_q;
   assign commit_data  = wr_data_q;
-
-  // the converged frame's writes come in issue order ahead of any other
-  // frame's, so the first write that is not dropped ends the window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drop_q <= 1'b0;
-    end else if (squash || (wr_valid_q && !wr_drop)) begin
-      drop_q <= 1'b0;
-    end else if (iter_done_q && converged_q) begin
-      drop_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (wr_commit && wr_iter_end) begin
