@@ -95,13 +95,18 @@ These do not fail a test today.
   cycle in issue order and issue is one circulant a cycle, so the backlog
   drains only in cycles without issue. Removing it needs a write-back faster
   than issue, which the single write port of the APP memory does not give.
-- The converged-frame squash that restarts the frame behind it cannot be
-  reached. It needs a frame stopped at its cap or budget while the result of
-  its previous iteration is still pending. Every iteration reads the group of
-  the previous iteration's last write, so it ends no earlier than that write
+- The sequencer no longer restarts the frame behind a converged frame. That
+  restart needed a frame stopped at its cap or budget while the result of its
+  previous iteration was still pending. Every iteration reads the group of the
+  previous iteration's last write, so it ends no earlier than that write
   lands, and the result is known in the cycle after it, which is the earliest
-  cycle of the stop decision. No test reaches the restart, and the logic is
-  kept in case the result latency grows.
+  cycle of the stop decision. The logic was removed, and its condition is now
+  the assertion ``a_back_no_speculation`` (the frame behind the front one has
+  at most its last iteration pending), which runs in the sequencer's bound
+  checker in every simulation and in the hazard proof. That proof is bounded
+  (see the formal line below), so the argument above, not the proof, covers
+  frames longer than its depth. Should the result latency grow, the stop
+  decision must wait for the result instead.
 - The bit deinterleaver's column-row slot-full stall is not reached by its
   bench. The input stops with the chunk queue, which also stops the drain, so
   the columns cannot get a whole row of chunks ahead of the drain; the stall
@@ -118,9 +123,16 @@ These do not fail a test today.
 - The random mixes never filled the pool, so no satellite frame was dropped
   there and their check that each missing frame is counted was not reached.
 - A top-level monitor once counted one APP-memory write per converged frame
-  beyond the frame's committed hard-decision writes, which would mean that a
-  write of the squashed speculative iteration lands. Hard decisions and
-  records were not affected, and the current RTL was not checked for it.
+  beyond the frame's committed hard-decision writes. The RTL did write one
+  circulant of the squashed speculative iteration to the APP memory: the
+  write that reached the commit stage in the cycle of the convergence result,
+  one cycle before the sequencer's squash. Its hard decision was already
+  cancelled by the squash, so the pool, the records and the next frame (which
+  loads every group from the pool) were not affected. The core now drops the
+  converged frame's writes from the cycle of the result until the squash, and
+  the assertions ``a_squashed_app_write`` and ``a_squashed_hd_write`` in the
+  decoder's bound checker fail on any write of such a circulant to the APP
+  memory or the pool.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
@@ -130,12 +142,15 @@ Missed targets
 
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
   column groups) and the pool proofs are bounded (depths 14, 10, 11 and 12,
-  ``make formal``), not complete; k-induction did not finish on the hazard
-  proof. For the pool, property-directed reachability did not finish in
-  ten minutes, and the harness sees only the pool's ports, so no inductive
-  invariant of its queues is available. The 12-lane proof of the four-word
-  shift covers the rotator only, because ``mgz_ldpc`` elaborates at 360 and
-  90 lanes alone.
+  ``make formal``), not complete. On the hazard harness, k-induction at
+  depth 10 with its helper invariants fails its induction step on
+  ``a_back_no_speculation``, which rests on the iteration structure of whole
+  frames, and ``abc pdr`` timed out after 15 minutes. For the pool,
+  property-directed reachability did not finish in ten minutes, and the
+  harness sees only the pool's ports, so no inductive invariant of its queues
+  is available. The 12-lane proof of the four-word shift covers the issue
+  decode and the rotator, not the rest of ``mgz_ldpc``, which elaborates at
+  360 and 90 lanes alone.
 - The pool proofs hold flush, pause and bypass off, keep frame fields other
   than stream, lane, size and a 4-bit index at zero, and leave the stores, the
   readback window and the first-touch and hard-decision ports idle. The same

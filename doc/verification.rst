@@ -187,18 +187,42 @@ saying whether it is complete or bounded and at which depth. Anything but a
 pass from the solver, a time-out included, fails the run.
 
 The rotator's four-word shift at 12 lanes (a group of 12 values in four words
-of 3) is proved equal to a plain rotation for every shift and quarter, by
-k-induction. The sequencer, elaborated with four column groups in an
-abstract write-back environment of 16 entries (every issue gets one write
-notice in issue order, at any time after its layer has issued, and a squash
-drops the rest), never issues a circulant on a group with a write still in
-the pipeline, neither within a frame nor across a frame switch, and a group's
-later quarters and repeats follow their run without a gap (bounded at 15
-cycles in the large build and 18 in the small one). Its reach checks find,
-within the same bounds, a frame that waits on the previous frame's write (at
-11 and 17 cycles), a frame taken with its descriptors fetched ahead, a repeat
-and a squash. The same properties run as concurrent assertions in the
-decoder's bound checkers in every simulation.
+of 3) is proved equal to a plain rotation of the whole group for every shift
+and quarter, by k-induction. The word and the rotation amount come from the
+decoder's own issue decode, ``mgz_ldpc_issue_decode``, which the core and the
+proof share. In simulation the statement runs in two parts: ``a_issue_decode``
+in the core's checker (lane ``l`` of quarter ``w`` reads row
+``(4l + w + s) mod 360`` of the group) and ``a_rotate_valid`` and
+``a_rotate_equal`` in ``mgz_ldpc_rotate_chk``, which is bound to every
+rotator.
+
+The sequencer, elaborated with four column groups in an abstract write-back
+environment of 16 entries (every issue gets one write notice in issue order,
+at any time after its layer has issued, and a squash drops the rest), never
+issues a circulant on a group with a write still in the pipeline, neither
+within a frame nor across a frame switch, and a group's later quarters and
+repeats follow their run without a gap. A frame behind the front one has at
+most its last iteration pending (``a_back_no_speculation``), which is why the
+sequencer has no restart of a frame behind a converged one. These proofs are
+bounded, at 15 cycles in the large build (about 2 minutes) and 18 in the small
+one (about 3.5 minutes). Two attempts at a complete proof failed. With
+the helper invariants of the harness (the ``i_*`` assertions, which tie the
+sequencer's counters, window and fetch to the environment), k-induction at
+depth 10 in the small build fails its induction step on
+``a_back_no_speculation``, whose argument rests on whole iterations: every
+iteration reads the group of the previous iteration's last write, so the
+stop decision never comes before the previous result. ``abc pdr`` on the
+same harness timed out after 15 minutes.
+
+The bound covers the cases that the properties name because every one of them
+occurs within it, as the reach checks show: a frame that waits on the
+previous frame's write (``c_frame_wait``, at 11 and 17 cycles), a frame taken
+with its descriptors fetched ahead (``c_ahead``), a repeat (``c_repeat``), a
+squash with writes in flight (``c_squash``) and a stopped frame behind the
+front one with its last iteration pending (``c_back_pending``, at 9 and 12
+cycles). A longer frame repeats these patterns with more iterations, which
+the bound does not reach. The same properties run as concurrent assertions in
+the decoder's bound checkers in every simulation.
 
 The pool is proved at two streams and three slots (twelve subslots) with its
 LLR and hard-decision stores replaced by empty shells, since they hold data

@@ -114,13 +114,16 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | demapper | 98,726 | 19,124 | 14,170 | +28 | -247 | `make synth-demap` |
 | bit deinterleaver | 198,523 | 47,338 | 42,913 (14,585) | +3 | -62 | `make synth-bitdi` |
 | pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
-| sequencer | 10,594 | 2,363 | 1,696 | +24 | +83 | `make synth-seq` |
-| LDPC core | 334,967 | 40,620 | 153,380 (109,819) | +1 | +73 | `make synth-ldpc` |
+| sequencer | 10,716 | 2,318 | 1,693 | +2 | +115 | `make synth-seq` |
+| sequencer, 90 lanes | 10,717 | 2,299 | 1,694 | +45 | +98 | `make synth-seq-small` |
+| LDPC core | 326,889 | 42,912 | 152,479 (109,819) | +96 | +31 | `make synth-ldpc` |
+| LDPC core, 90 lanes | 112,347 | 19,107 | 97,609 (82,052) | +33 | +106 | `make synth-ldpc-small` |
 | BCH decoder | 176,960 | 9,696 | 24,138 | +66 | +97 | `make synth-bch` |
 | output | 9,568 | 1,378 | 1,296 | +35 | +36 | `make synth-out` |
 | whole large build | 941,301 | 145,577 | 513,297 (381,475) | +29 | -204 | `make synth-top` |
 | whole small build | 620,788 | 113,134 | 335,813 (247,624) | +1 | -239 | `make synth-top-small` |
 
+The 90-lane rows synthesize the unit alone with the small build's lane count.
 The unit runs were made on the RTL as each unit was last changed, and the
 whole-build runs before the last changes to the bit deinterleaver's close
 logic and the pool's order queue head; those two units were not synthesized
