@@ -86,7 +86,6 @@ module mgz_seq
   logic front_halt;
   logic accept;
   logic table_error;
-  logic table_fault;
 
   // front frame settings
   logic [ITER_W-1:0] offer_cap;
@@ -206,9 +205,10 @@ module mgz_seq
   logic iter_end_held_q;
 
   assign conv_front = iter_event && !iter_to_back && ldpc_seq_wb.converged && front_valid_q;
-  // a start comes only with no frame in front, where hold is not read, so
-  // hold takes the table fault without the start mask
-  assign hold = squash_q | squash_n | conv_front | table_fault;
+  // a table error stops the frame from the next cycle on, and its work is
+  // squashed before it is reported, so an issue in the cycle of the error is
+  // harmless; this keeps the table checks out of the issue path
+  assign hold = squash_q | squash_n | conv_front;
 
   assign slot_now    = cont_q ? cont_slot_q : pick;
   assign entry_now   = buf_q[slot_now];
@@ -471,7 +471,6 @@ module mgz_seq
     .arrive_lseq           (arrive_entry.lseq),
     .arrive_position       (arrive_entry.position),
     .arrive_final          (arrive_entry.final_desc),
-    .table_fault           (table_fault),
     .table_error           (table_error)
   );
 

@@ -30,7 +30,6 @@ module mgz_seq_fetch
   output logic      [     LSEQ_W-1:0] arrive_lseq,
   output logic      [      IDX_W-1:0] arrive_position,
   output logic                        arrive_final,
-  output logic                        table_fault,
   output logic                        table_error
 );
 
@@ -299,8 +298,6 @@ module mgz_seq_fetch
 
   assign ahead_now   = chained_q & (ahead_q | arrive_first);
   assign ahead_fault = arrive & ahead_now & (|fault);
-  // the fault without the start mask, for a frame that is already running
-  assign table_fault = start_error_q | (arrive & (|fault) & ~ahead_now);
   assign table_error = start_error_q | (arrive & (|fault) & ~ahead_now & ~start);
 
   always_ff @(posedge clk or negedge rst_n) begin
