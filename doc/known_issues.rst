@@ -128,9 +128,9 @@ These do not fail a test today.
   write that reached the commit stage in the cycle of the convergence result,
   one cycle before the sequencer's squash. Its hard decision was already
   cancelled by the squash, so the pool, the records and the next frame (which
-  loads every group from the pool) were not affected. The core now drops the
-  converged frame's writes from the cycle of the result until the squash, and
-  the assertions ``a_squashed_app_write`` and ``a_squashed_hd_write`` in the
+  loads every group from the pool) were not affected. The core now drops a
+  write of the converged frame in the cycle of the result, and the
+  assertions ``a_squashed_app_write`` and ``a_squashed_hd_write`` in the
   decoder's bound checker fail on any write of such a circulant to the APP
   memory or the pool.
 - The coalescing timeout is judged against the record's last write response
@@ -202,7 +202,17 @@ Missed targets
   the input stage), and in the whole builds by 204 ps (large, demapper) and
   239 ps (small, sequencer descriptor fetch). The whole builds were last
   synthesized before the final changes to the bit deinterleaver's close logic
-  and the pool's order queue head. No layout has been run.
+  and the pool's order queue head. Since then the sequencer's descriptor
+  fetch and issue hold and the LDPC core's stages 4 and 5 and check node have
+  been pipelined. In a run of the whole small build on that RTL (``make
+  synth-top-small``: +13 ps at the estimate, -320 ps with ideal clocks in the
+  demapper's weight product) the worst ideal-clock path into or out of the
+  sequencer has +86 ps and that of the LDPC core +168 ps. Alone at 90 lanes,
+  the sequencer still misses by 15 ps with ideal clocks (``make
+  synth-seq-small``, window scan to the issue register), and its unit figures
+  moved by up to 100 ps between runs of nearly the same RTL, so its margins
+  are not firm. The whole large build was not synthesized again. No layout
+  has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

@@ -204,11 +204,12 @@ within a frame nor across a frame switch, and a group's later quarters and
 repeats follow their run without a gap. A frame behind the front one has at
 most its last iteration pending (``a_back_no_speculation``), which is why the
 sequencer has no restart of a frame behind a converged one. These proofs are
-bounded, at 15 cycles in the large build (about 2 minutes) and 18 in the small
-one (about 3.5 minutes). Two attempts at a complete proof failed. With
-the helper invariants of the harness (the ``i_*`` assertions, which tie the
-sequencer's counters, window and fetch to the environment), k-induction at
-depth 10 in the small build fails its induction step on
+bounded, at 15 cycles in the large build and 18 in the small one, and took
+one to four minutes each on the shared machine. Two attempts at a complete
+proof failed. With the helper invariants of the harness (the ``i_*``
+assertions, which tie the sequencer's counters, window and fetch to the
+environment), k-induction at depth 10 in the small build fails its induction
+step on
 ``a_back_no_speculation``, whose argument rests on whole iterations: every
 iteration reads the group of the previous iteration's last write, so the
 stop decision never comes before the previous result. ``abc pdr`` on the

@@ -114,8 +114,8 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | demapper | 98,726 | 19,124 | 14,170 | +28 | -247 | `make synth-demap` |
 | bit deinterleaver | 198,523 | 47,338 | 42,913 (14,585) | +3 | -62 | `make synth-bitdi` |
 | pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
-| sequencer | 10,716 | 2,318 | 1,693 | +2 | +115 | `make synth-seq` |
-| sequencer, 90 lanes | 10,717 | 2,299 | 1,694 | +45 | +98 | `make synth-seq-small` |
+| sequencer | 10,648 | 2,318 | 1,687 | +39 | +124 | `make synth-seq` |
+| sequencer, 90 lanes | 10,949 | 2,299 | 1,712 | +28 | -15 | `make synth-seq-small` |
 | LDPC core | 326,889 | 42,912 | 152,479 (109,819) | +96 | +31 | `make synth-ldpc` |
 | LDPC core, 90 lanes | 112,347 | 19,107 | 97,609 (82,052) | +33 | +106 | `make synth-ldpc-small` |
 | BCH decoder | 176,960 | 9,696 | 24,138 | +66 | +97 | `make synth-bch` |
