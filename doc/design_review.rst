@@ -35,7 +35,8 @@ covering test marked *planned* does not exist yet and is listed in
        goes to the BCH only after its last write.
      - ``test-decoder`` cases R-01_cap, R-01_budget, R-01_conv and R-01_next;
        ``make formal`` (hazard proof, property ``a_switch_clear``, bounded at
-       15 and 18 cycles)
+       15 and 18 cycles); ``a_squashed_app_write`` and ``a_squashed_hd_write``
+       in the core's checker, in every simulation
    * - R-02
      - Write-back time depended on the layer degree, so a layer of degree 5
        after one of degree 6, or a rate-1/4 frame after a rate-9/10 frame,
