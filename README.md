@@ -116,8 +116,8 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
 | sequencer | 10,648 | 2,318 | 1,687 | +39 | +124 | `make synth-seq` |
 | sequencer, 90 lanes | 10,949 | 2,299 | 1,712 | +28 | -15 | `make synth-seq-small` |
-| LDPC core | 326,889 | 42,912 | 152,479 (109,819) | +96 | +31 | `make synth-ldpc` |
-| LDPC core, 90 lanes | 112,347 | 19,107 | 97,609 (82,052) | +33 | +106 | `make synth-ldpc-small` |
+| LDPC core | 326,038 | 42,906 | 152,430 (109,819) | +91 | +80 | `make synth-ldpc` |
+| LDPC core, 90 lanes | 112,948 | 19,101 | 97,630 (82,052) | +21 | +234 | `make synth-ldpc-small` |
 | BCH decoder | 176,960 | 9,696 | 24,138 | +66 | +97 | `make synth-bch` |
 | output | 9,568 | 1,378 | 1,296 | +35 | +36 | `make synth-out` |
 | whole large build | 941,301 | 145,577 | 513,297 (381,475) | +29 | -204 | `make synth-top` |
