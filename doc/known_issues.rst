@@ -211,8 +211,12 @@ Missed targets
   the sequencer still misses by 15 ps with ideal clocks (``make
   synth-seq-small``, window scan to the issue register), and its unit figures
   moved by up to 100 ps between runs of nearly the same RTL, so its margins
-  are not firm. The whole large build was not synthesized again. No layout
-  has been run.
+  are not firm. In a run of the whole large build on the same RTL (``make
+  synth-top``: +43 ps at the estimate, -363 ps with ideal clocks in the
+  demapper) the LDPC core has +237 ps, but the sequencer misses by 22 ps with
+  ideal clocks from the pool's decode queue read, through the frame on offer,
+  to the enable of the descriptor fetch's walk registers. No layout has been
+  run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
