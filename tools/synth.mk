@@ -58,6 +58,21 @@ $(addsuffix -small,$(addprefix synth-,$(SMALL_UNITS))): synth-%-small:
 	@SYNTH_UNIT_PARAMETERS="$(SMALL_UNIT_PARAMETERS)" $(MAKE) --no-print-directory \
 		SYNTH_LIST=rtl/mgz_small.f SYNTH_DIR=$(SYNTH_DIR)/small synth-$*
 
+# worst ideal-clock paths into and out of the decoder's units in the netlist
+# of a whole-build run (synth-top or synth-top-small first)
+PATH_UNITS := u_seq u_ldpc
+
+.PHONY: synth-top-paths synth-top-small-paths
+synth-top-paths synth-top-small-paths: synth-%-paths: synth-check-platform
+	@dir=$(if $(filter top-small,$*),$(SYNTH_DIR)/small/top,$(SYNTH_DIR)/top); \
+	test -f $$dir/mgz_top.v || { echo "no netlist in $$dir: run make synth-$* first"; exit 1; }; \
+	$(GATESYN) tools/synth_paths.tcl mgz_top $$dir/mgz_top.v syn/mgz_top.sdc $(SYNTH_THREADS) \
+		"$(PATH_UNITS)" $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) >$$dir/paths.log 2>&1 || \
+		{ echo "FAILED: see $$dir/paths.log"; exit 1; }; \
+	grep -E '^(== |Endpoint|Startpoint)' $$dir/paths.log; \
+	n=$$(grep -c '^Endpoint' $$dir/paths.log); \
+	[ $$n -eq $$((2 * $(words $(PATH_UNITS)))) ] || { echo "FAILED: $$n of $$((2 * $(words $(PATH_UNITS)))) paths reported"; exit 1; }
+
 # every unit, then one table; a unit that fails is listed and fails the target
 synth-units:
 	@failed=0; \
