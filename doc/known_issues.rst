@@ -207,7 +207,8 @@ Missed targets
   been pipelined. In a run of the whole small build on that RTL (``make
   synth-top-small``: +13 ps at the estimate, -320 ps with ideal clocks in the
   demapper's weight product) the worst ideal-clock path into or out of the
-  sequencer has +86 ps and that of the LDPC core +168 ps. Alone at 90 lanes,
+  sequencer has +86 ps and that of the LDPC core +168 ps (``make
+  synth-top-small-paths``). Alone at 90 lanes,
   the sequencer still misses by 15 ps with ideal clocks (``make
   synth-seq-small``, window scan to the issue register), and its unit figures
   moved by up to 100 ps between runs of nearly the same RTL, so its margins
@@ -215,8 +216,8 @@ Missed targets
   synth-top``: +43 ps at the estimate, -363 ps with ideal clocks in the
   demapper) the LDPC core has +237 ps, but the sequencer misses by 22 ps with
   ideal clocks from the pool's decode queue read, through the frame on offer,
-  to the enable of the descriptor fetch's walk registers. No layout has been
-  run.
+  to the enable of the descriptor fetch's walk registers (``make
+  synth-top-paths``). No layout has been run.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
