@@ -93,13 +93,18 @@ These do not fail a test today.
   cycle in issue order and issue is one circulant a cycle, so the backlog
   drains only in cycles without issue. Removing it needs a write-back faster
   than issue, which the single write port of the APP memory does not give.
-- The converged-frame squash that restarts the frame behind it cannot be
-  reached. It needs a frame stopped at its cap or budget while the result of
-  its previous iteration is still pending. Every iteration reads the group of
-  the previous iteration's last write, so it ends no earlier than that write
+- The sequencer no longer restarts the frame behind a converged frame. That
+  restart needed a frame stopped at its cap or budget while the result of its
+  previous iteration was still pending. Every iteration reads the group of the
+  previous iteration's last write, so it ends no earlier than that write
   lands, and the result is known in the cycle after it, which is the earliest
-  cycle of the stop decision. No test reaches the restart, and the logic is
-  kept in case the result latency grows.
+  cycle of the stop decision. The logic was removed, and its condition is now
+  the assertion ``a_back_no_speculation`` (the frame behind the front one has
+  at most its last iteration pending), which runs in the sequencer's bound
+  checker in every simulation and in the hazard proof. That proof is bounded
+  (see the formal line below), so the argument above, not the proof, covers
+  frames longer than its depth. Should the result latency grow, the stop
+  decision must wait for the result instead.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved: at most
@@ -130,9 +135,16 @@ These do not fail a test today.
   ``random_full`` starts the satellite lane once the memory lane holds two
   slots, to reach NO_SLOT there.
 - A top-level monitor once counted one APP-memory write per converged frame
-  beyond the frame's committed hard-decision writes, which would mean that a
-  write of the squashed speculative iteration lands. Hard decisions and
-  records were not affected, and the current RTL was not checked for it.
+  beyond the frame's committed hard-decision writes. The RTL did write one
+  circulant of the squashed speculative iteration to the APP memory: the
+  write that reached the commit stage in the cycle of the convergence result,
+  one cycle before the sequencer's squash. Its hard decision was already
+  cancelled by the squash, so the pool, the records and the next frame (which
+  loads every group from the pool) were not affected. The core now drops a
+  write of the converged frame in the cycle of the result, and the
+  assertions ``a_squashed_app_write`` and ``a_squashed_hd_write`` in the
+  decoder's bound checker fail on any write of such a circulant to the APP
+  memory or the pool.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
@@ -155,9 +167,12 @@ Missed targets
 --------------
 
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
-  column groups), not complete; k-induction did not finish on the hazard
-  proof. The 12-lane proof of the four-word shift covers the rotator only,
-  because ``mgz_ldpc`` elaborates at 360 and 90 lanes alone.
+  column groups), not complete. On the hazard harness, k-induction at
+  depth 10 with its helper invariants fails its induction step on
+  ``a_back_no_speculation``, which rests on the iteration structure of whole
+  frames, and ``abc pdr`` timed out after 15 minutes. The 12-lane proof of the four-word shift covers the issue
+  decode and the rotator, not the rest of ``mgz_ldpc``, which elaborates at
+  360 and 90 lanes alone.
 - Formal: of the pool's eleven properties, only ``a_alloc_answer`` and
   ``a_grant_range`` are proved complete (``pool_answer``). The ownership,
   decoder-order, BCH-order and output-order proofs stay bounded at depths 14,
@@ -209,21 +224,20 @@ Missed targets
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, the whole large build with 29 ps and the
   whole small build with 1 ps to spare (``make synth-top``,
-  ``make synth-top-small``; the README lists every unit). The demapper, the
-  register block and the cell input also meet it with ideal clocks (+118 ps,
-  +45 ps and +195 ps, ``make synth-demap``, ``make synth-regs``,
-  ``make synth-cellin``). At the estimate the demapper keeps only 3 ps, on
-  the weight digit products, whose carry chains the synthesis tool builds as
-  small as the slack it sees allows. The register block's worst estimate
-  path (+29 ps) is the code-slot header lookup from input to output port, and
-  the cell input's (+16 ps) ends at the pool allocation request port; both
-  were left as they are. The bit deinterleaver meets it
-  with ideal clocks too (+95 ps, ``make synth-bitdi``). The whole builds
-  missed with ideal clocks by 204 ps (large, demapper) and 239 ps (small,
-  sequencer descriptor fetch) when they were last synthesized, before the
-  demapper, the register block, the cell input and the bit deinterleaver were
-  pipelined further and before the bit deinterleaver's parity word queues.
-  No layout has been run.
+  ``make synth-top-small``; the README lists every unit). Since those
+  whole-build runs every unit has been pipelined further, and each unit alone
+  meets 2,222 ps with ideal clocks in the large build (the README's unit
+  rows), except the sequencer, which misses by 15 ps alone at 90 lanes
+  (``make synth-seq-small``, window scan to the issue register) and by 22 ps
+  in the whole large build, from the pool's decode queue read through the
+  frame on offer to the enable of the descriptor fetch's walk registers
+  (``make synth-top-paths``). The sequencer's unit figures moved by up to
+  100 ps between runs of nearly the same RTL, so its margins are not firm.
+  At the estimate the demapper keeps only 3 ps, on the weight digit
+  products, whose carry chains the synthesis tool builds as small as the
+  slack it sees allows. The register block's worst estimate path (+29 ps) is
+  the code-slot header lookup from input to output port, and the cell
+  input's (+16 ps) ends at the pool allocation request port.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

@@ -1,6 +1,9 @@
 # synthesis of each unit and of the whole large build at the slow corner
 
 SYNTH_UNITS := regs cellin demap bitdi pool seq ldpc bch out
+# units also run with the small build's parameters, and the parameters they take
+SMALL_UNITS := seq ldpc
+SMALL_UNIT_PARAMETERS := LANES
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_LIST ?= rtl/mgz_large.f
 SYNTH_THREADS ?= $(shell nproc)
@@ -23,6 +26,7 @@ synth_sdc = $(or $(SYNTH_SDC_$(1)),syn/mgz_unit.sdc)
 synth_top = $(if $(filter top,$(1)),mgz_top,mgz_$(1))
 
 .PHONY: synth synth-units synth-top synth-top-small $(addprefix synth-,$(SYNTH_UNITS)) synth-check-platform
+.PHONY: $(addsuffix -small,$(addprefix synth-,$(SMALL_UNITS)))
 
 synth-check-platform:
 	@test -f $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -48,6 +52,26 @@ $(addprefix synth-,$(SYNTH_UNITS) top): synth-%: synth-check-platform
 # the whole small build, in build/synth/small/top/
 synth-top-small:
 	@$(MAKE) --no-print-directory SYNTH_LIST=rtl/mgz_small.f SYNTH_DIR=$(SYNTH_DIR)/small synth-top
+
+# a unit with the small build's parameters, in build/synth/small/<unit>/
+$(addsuffix -small,$(addprefix synth-,$(SMALL_UNITS))): synth-%-small:
+	@SYNTH_UNIT_PARAMETERS="$(SMALL_UNIT_PARAMETERS)" $(MAKE) --no-print-directory \
+		SYNTH_LIST=rtl/mgz_small.f SYNTH_DIR=$(SYNTH_DIR)/small synth-$*
+
+# worst ideal-clock paths into and out of the decoder's units in the netlist
+# of a whole-build run (synth-top or synth-top-small first)
+PATH_UNITS := u_seq u_ldpc
+
+.PHONY: synth-top-paths synth-top-small-paths
+synth-top-paths synth-top-small-paths: synth-%-paths: synth-check-platform
+	@dir=$(if $(filter top-small,$*),$(SYNTH_DIR)/small/top,$(SYNTH_DIR)/top); \
+	test -f $$dir/mgz_top.v || { echo "no netlist in $$dir: run make synth-$* first"; exit 1; }; \
+	$(GATESYN) tools/synth_paths.tcl mgz_top $$dir/mgz_top.v syn/mgz_top.sdc $(SYNTH_THREADS) \
+		"$(PATH_UNITS)" $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) >$$dir/paths.log 2>&1 || \
+		{ echo "FAILED: see $$dir/paths.log"; exit 1; }; \
+	grep -E '^(== |Endpoint|Startpoint)' $$dir/paths.log; \
+	n=$$(grep -c '^Endpoint' $$dir/paths.log); \
+	[ $$n -eq $$((2 * $(words $(PATH_UNITS)))) ] || { echo "FAILED: $$n of $$((2 * $(words $(PATH_UNITS)))) paths reported"; exit 1; }
 
 # every unit, then one table; a unit that fails is listed and fails the target
 synth-units:

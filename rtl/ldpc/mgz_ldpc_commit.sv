@@ -103,14 +103,26 @@ module mgz_ldpc_commit
   logic iter_done_q;
   logic converged_q;
   logic wr_step;
+  logic [SUBSLOT_W-1:0] end_subslot_q;
+  logic wr_drop;
 
-  assign wr_commit    = wr_valid_q & ~squash;
+  // the sequencer's squash comes a cycle after the convergence result, so a
+  // speculative write of the converged frame that reaches this stage in the
+  // cycle of the result is dropped here
+  assign wr_drop = iter_done_q & converged_q & (wr_subslot_q == end_subslot_q);
+  assign wr_commit    = wr_valid_q & ~squash & ~wr_drop;
   assign wr_iter_end  = wr_iter_end_q;
   assign wr_step      = wr_held_q & ~wr_changed_q;
   assign commit_valid = wr_commit;
   assign commit_group = wr_group_q;
   assign commit_word  = wr_word_q;
   assign commit_data  = wr_data_q;
+
+  always_ff @(posedge clk) begin
+    if (wr_commit && wr_iter_end) begin
+      end_subslot_q <= wr_subslot_q;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -114,13 +114,16 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | demapper | 106,968 | 20,871 | 15,172 | +3 | +118 | `make synth-demap` |
 | bit deinterleaver | 223,654 | 53,870 | 46,547 (14,585) | +8 | +95 | `make synth-bitdi` |
 | pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
-| sequencer | 10,594 | 2,363 | 1,696 | +24 | +83 | `make synth-seq` |
-| LDPC core | 334,967 | 40,620 | 153,380 (109,819) | +1 | +73 | `make synth-ldpc` |
+| sequencer | 10,648 | 2,318 | 1,687 | +39 | +124 | `make synth-seq` |
+| sequencer, 90 lanes | 10,949 | 2,299 | 1,712 | +28 | -15 | `make synth-seq-small` |
+| LDPC core | 326,038 | 42,906 | 152,430 (109,819) | +91 | +80 | `make synth-ldpc` |
+| LDPC core, 90 lanes | 112,948 | 19,101 | 97,630 (82,052) | +21 | +234 | `make synth-ldpc-small` |
 | BCH decoder | 176,960 | 9,696 | 24,138 | +66 | +97 | `make synth-bch` |
 | output | 9,568 | 1,378 | 1,296 | +35 | +36 | `make synth-out` |
 | whole large build | 941,301 | 145,577 | 513,297 (381,475) | +29 | -204 | `make synth-top` |
 | whole small build | 620,788 | 113,134 | 335,813 (247,624) | +1 | -239 | `make synth-top-small` |
 
+The 90-lane rows synthesize the unit alone with the small build's lane count.
 The unit runs were made on the RTL as each unit was last changed, and the
 whole-build runs before the demapper, the register block, the cell input and
 the bit deinterleaver were pipelined further, the bit deinterleaver's parity
