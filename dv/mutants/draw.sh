@@ -44,7 +44,8 @@ pick_fault() {
 }
 
 [ -f "$table" ] || printf '# deliberate test bugs, each applied alone to a copy of the tree by dv/mutants/run.sh; drawn by dv/mutants/draw.sh\nid\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
-next=$(($(grep -c "^M" "$table") + 1))
+# ids continue from the highest one, since a row whose line is gone leaves
+next=$(($(sed -nE 's/^M0*([0-9]+)\t.*/\1/p' "$table" | sort -n | tail -n 1) + 1))
 
 all=$(candidates | sort)
 ctrl=$(while IFS=$'\t' read -r unit file line; do
