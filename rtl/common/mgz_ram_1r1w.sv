@@ -88,25 +88,44 @@ module mgz_ram_1r1w
     // not being written. The wrapper keeps its own copy of the read data for
     // the cycles after, and takes the write data on a read of the word being
     // written, so both mappings behave alike.
-    logic read_direct_q;
-    logic [WIDTH-1:0] read_copy_q;
+    // The write data is taken on every read and the collision is registered
+    // alone, so the address compare drives one flop, not the copy's enables.
     logic read_collision;
+    logic read_direct_q;
+    logic read_written_q;
+    logic [WIDTH-1:0] write_copy_q;
+    logic [WIDTH-1:0] read_copy_q;
 
     assign read_collision = rd_en && wr_en && wr_addr == rd_addr;
 
     always_ff @(posedge clk) begin
-      read_direct_q <= rd_en && !read_collision;
+      read_direct_q  <= rd_en && !read_collision;
+      read_written_q <= read_collision;
     end
 
     always_ff @(posedge clk) begin
-      if (read_collision) begin
-        read_copy_q <= wr_data;
-      end else if (read_direct_q) begin
-        read_copy_q <= macro_rd_data;
+      if (rd_en) begin
+        write_copy_q <= wr_data;
       end
     end
 
-    assign rd_data = read_direct_q ? macro_rd_data : read_copy_q;
+    always_ff @(posedge clk) begin
+      if (read_direct_q) begin
+        read_copy_q <= macro_rd_data;
+      end else if (read_written_q) begin
+        read_copy_q <= write_copy_q;
+      end
+    end
+
+    always_comb begin
+      if (read_direct_q) begin
+        rd_data = macro_rd_data;
+      end else if (read_written_q) begin
+        rd_data = write_copy_q;
+      end else begin
+        rd_data = read_copy_q;
+      end
+    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
 
