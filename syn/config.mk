@@ -1,13 +1,11 @@
-# OpenROAD-flow settings for the layout of one synthesized top, taken from
-# build/synth/<unit>/ (make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk MGZ_UNIT=ldpc)
-MGZ_UNIT ?= top
-MGZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# layout of one synthesized top; the design is named on the command line
+# (DESIGN_NAME=mgz_out) and its netlist given as SYNTH_NETLIST_FILES
+MGZ_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(if $(filter top,$(MGZ_UNIT)),mgz_top,mgz_$(MGZ_UNIT))
-export DESIGN_NICKNAME = mgz_$(MGZ_UNIT)
-export SYNTH_NETLIST_FILES = $(MGZ_ROOT)/build/synth/$(MGZ_UNIT)/$(DESIGN_NAME).v
-export SDC_FILE = $(MGZ_ROOT)/syn/$(if $(filter top cellin,$(MGZ_UNIT)),mgz_top.sdc,mgz_unit.sdc)
+export DESIGN_NAME ?= mgz_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(MGZ_SYN_DIR)/mgz.sdc
 
 # every macro that the RAM wrappers can pick
 MGZ_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram7_256x256 \
@@ -17,11 +15,24 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MGZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# timed at the slow corner, checked for hold at the fast one
+# timed for setup at the slow corner and for hold at both
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
+
+# repair every failing end, with a little margin for the routed parasitics
+export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN ?= 20
+export HOLD_SLACK_MARGIN ?= 10
+
+# recovery and removal are timed once the reset nets are buffered
+export PRE_CTS_TCL = $(MGZ_SYN_DIR)/pnr_reset_timing.tcl
+# per-corner slack, wiring and cell counts for the report script
+export POST_FINAL_REPORT_TCL = $(MGZ_SYN_DIR)/pnr_signoff.tcl
+
+# units with wide ports need every track for their pins
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
