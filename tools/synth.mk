@@ -16,10 +16,9 @@ SYNTH_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram7_256x256
 	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
 
-# the units with the satellite clock take the top's constraints
-SYNTH_SDC_cellin := syn/mgz_top.sdc
-SYNTH_SDC_top := syn/mgz_top.sdc
-synth_sdc = $(or $(SYNTH_SDC_$(1)),syn/mgz_unit.sdc)
+# one constraint file for every top; it finds the satellite clock by its port
+SYNTH_SDC := syn/mgz.sdc
+synth_sdc = $(SYNTH_SDC)
 synth_top = $(if $(filter top,$(1)),mgz_top,mgz_$(1))
 
 .PHONY: synth synth-units synth-top synth-top-small $(addprefix synth-,$(SYNTH_UNITS)) synth-check-platform

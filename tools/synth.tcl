@@ -33,7 +33,12 @@ read_sdc $sdc_file
 # buffer wide fan-outs here so that the timing reports below see them
 set_layout_estimate -figures {pin_trees 8}
 
-synthesize
+# the stages guide the equivalence check of the layout's netlist
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 puts "== results"
 report_results

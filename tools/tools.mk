@@ -12,6 +12,7 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%: rtl/mgz_%.f
 	$(GATESYN) lint --top mgz_top --rules chip --no-latches --clock clk --reset rst_n -F $<
 include tools/synth.mk
+include tools/pnr.mk
 
 # top-level tests in the project's simulator, from the same sources
 TOP_SIM_RUN = $(POPPY) sim --top tb --timescale 1ps/1ps --two-state=random:1 --two-state-module mgz_top

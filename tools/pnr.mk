@@ -1,0 +1,97 @@
+# layout runs: synthesis with stages, the stock OpenROAD flow under laypnr,
+# eqcheck of the routed netlist against the RTL and one figure table a run
+
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= 3
+PNR_SYNTH_THREADS ?= 2
+PNR_EQ_WALL_S ?= 3600
+# smallest first; the whole small build is the largest run
+PNR_UNITS := out seq cellin pool regs demap bch bitdi ldpc
+PNR_RUNS := $(PNR_UNITS) small
+
+pnr_top = $(if $(filter small,$(1)),mgz_top,mgz_$(1))
+pnr_list = $(if $(filter small,$(1)),rtl/mgz_small.f,rtl/mgz_large.f)
+pnr_synth_dir = $(if $(filter small,$(1)),$(PNR_DIR)/synth/small/top,$(PNR_DIR)/synth/$(1))
+pnr_synth_target = $(if $(filter small,$(1)),synth-top-small,synth-$(1))
+pnr_two_clocks = $(filter small cellin,$(1))
+comma := ,
+empty :=
+space := $(empty) $(empty)
+pnr_yaml_list = $(subst $(space),$(comma)$(space),$(patsubst %,'%',$(strip $(1))))
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS)) pnr-check-platform
+
+pnr-check-platform: synth-check-platform
+	@test -f $(FLOW_HOME)/Makefile \
+		|| { echo "OpenROAD-flow-scripts not found in '$(FLOW_HOME)': set FLOW_HOME"; exit 1; }
+	@command -v $(LAYPNR) >/dev/null || { echo "$(LAYPNR) not found"; exit 1; }
+	@command -v $(EQCHECK) >/dev/null || { echo "$(EQCHECK) not found"; exit 1; }
+
+# one run in build/pnr/<run>/: synthesis, reference, layout, equivalence,
+# figures; every step that fails fails the run
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-check-platform
+	@rm -rf $(PNR_DIR)/$* $(call pnr_synth_dir,$*)
+	@mkdir -p $(PNR_DIR)/$*/eq/in $(call pnr_synth_dir,$*)
+	@echo "layout of $(call pnr_top,$*) from $(call pnr_list,$*), started $$(date -u +%H:%M:%S)"
+	@SYNTH_STAGES=$(abspath $(call pnr_synth_dir,$*))/stages \
+		$(MAKE) --no-print-directory $(call pnr_synth_target,$*) \
+		SYNTH_DIR=$(PNR_DIR)/synth SYNTH_THREADS=$(PNR_SYNTH_THREADS)
+	@$(GATESYN) ref --top $(call pnr_top,$*) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+		-D MGZ_RAM_MACROS --ignore-assertions --findings $(PNR_DIR)/$*/eq/in/ref.findings \
+		-o $(PNR_DIR)/$*/eq/in/ref.v -F $(call pnr_list,$*) >$(PNR_DIR)/$*/ref.log 2>&1 \
+		|| { echo "FAILED $*: reference for the equivalence check, see $(PNR_DIR)/$*/ref.log"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+		DESIGN_NAME=$(call pnr_top,$*) DESIGN_NICKNAME=$(call pnr_top,$*) \
+		WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
+		SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*))/$(call pnr_top,$*).v \
+		OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) finish \
+		>$(PNR_DIR)/$*/flow.log 2>&1 \
+		|| { echo "FAILED $*: layout, see $(PNR_DIR)/$*/flow.log"; tail -n 5 $(PNR_DIR)/$*/flow.log; exit 1; }
+	@echo "layout of $* done $$(date -u +%H:%M:%S)"
+	@$(PYTHON) syn/pnr_report.py $*=$(PNR_DIR)/$*/flow >$(PNR_DIR)/$*/figures.txt; \
+		rc=$$?; cat $(PNR_DIR)/$*/figures.txt; \
+		$(MAKE) --no-print-directory pnr-eq-$*; eq=$$?; \
+		echo "run $* finished $$(date -u +%H:%M:%S)"; \
+		[ $$rc -eq 0 ] && [ $$eq -eq 0 ]
+
+# the routed netlist against the RTL, macros compared at their pins; the
+# checker wants its inputs one folder below the folder that it runs in
+.PHONY: $(addprefix pnr-eq-,$(PNR_RUNS))
+$(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
+	@rm -rf $(PNR_DIR)/$*/eq/in/stages $(PNR_DIR)/$*/eq/in/net.v
+	@cp -r $(call pnr_synth_dir,$*)/stages $(PNR_DIR)/$*/eq/in/stages
+	@cp $(PNR_DIR)/$*/flow/results/asap7/$(call pnr_top,$*)/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(call pnr_top,$*)'"; \
+	   echo "verilog_design2_top: '$(call pnr_top,$*)'"; \
+	   echo "liberty_files: [$(call pnr_yaml_list,$(abspath $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   if [ -n "$(call pnr_two_clocks,$*)" ]; then \
+	     echo "clock: ['clk', 'sat_clk']"; echo "control_rule: off"; \
+	   else echo "clock: ['clk']"; fi; \
+	   echo "hints: ['in/stages']"; \
+	   echo "threads: $(PNR_SYNTH_THREADS)"; \
+	   echo "budget_wall_s: $(PNR_EQ_WALL_S)"; \
+	   echo "report_json: 'report.json'"; \
+	 } >$(PNR_DIR)/$*/eq/job.yaml
+	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml >eq.log 2>&1; rc=$$?; \
+		grep -E 'Verdict' eq.log | tail -n 1; \
+		echo "equivalence $*: exit $$rc"; [ $$rc -eq 0 ]
+
+# every run in turn, then one table; a run that fails is listed and fails
+# the target
+pnr:
+	@failed=0; \
+	for run in $(PNR_RUNS); do \
+	  $(MAKE) --no-print-directory pnr-$$run || failed=1; \
+	done; \
+	$(PYTHON) syn/pnr_report.py $(foreach run,$(PNR_RUNS),$(run)=$(PNR_DIR)/$(run)/flow) \
+		>$(PNR_DIR)/summary.txt || failed=1; \
+	cat $(PNR_DIR)/summary.txt; \
+	[ $$failed -eq 0 ]
