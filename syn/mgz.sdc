@@ -45,10 +45,22 @@ if {[llength $sat_data_ports] > 0} {
 
 # exceptions
 
-# the clocks come from separate sources and meet only in the cell FIFO and
-# the reset synchronizers
 if {[llength [get_clocks -quiet sat_clk]] > 0} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks sat_clk]
+  # the clocks come from separate sources, and the paths between them stay
+  # timed only for the bound below
+  set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks sat_clk]
+
+  # the cell FIFO's Gray pointers and the entries that they guard must cross
+  # within one core cycle, so that a synchronized pointer never runs ahead
+  # of its entry; clock latency does not matter across unrelated clocks
+  set_max_delay -ignore_clock_latency $core_period \
+    -from [all_registers -clock sat_clk] -to [all_registers -clock clk]
+  set_max_delay -ignore_clock_latency $core_period \
+    -from [all_registers -clock clk] -to [all_registers -clock sat_clk]
+
+  # hold has no meaning between unrelated clocks
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks sat_clk]
+  set_false_path -hold -from [get_clocks sat_clk] -to [get_clocks clk]
 }
 
 # resets are asserted asynchronously and released through mgz_rst_sync, whose
