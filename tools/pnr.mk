@@ -7,6 +7,7 @@ PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= 3
 PNR_SYNTH_THREADS ?= 2
 PNR_EQ_WALL_S ?= 3600
+PNR_EQ_THREADS ?= 2
 # smallest first; the whole small build is the largest run
 PNR_UNITS := out seq cellin pool regs demap bch bitdi ldpc
 PNR_RUNS := $(PNR_UNITS) small
@@ -21,7 +22,7 @@ empty :=
 space := $(empty) $(empty)
 pnr_yaml_list = $(subst $(space),$(comma)$(space),$(patsubst %,'%',$(strip $(1))))
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS)) pnr-check-platform
+.PHONY: pnr $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-layout-,$(PNR_RUNS)) pnr-check-platform
 
 pnr-check-platform: synth-check-platform
 	@test -f $(FLOW_HOME)/Makefile \
@@ -29,9 +30,17 @@ pnr-check-platform: synth-check-platform
 	@command -v $(LAYPNR) >/dev/null || { echo "$(LAYPNR) not found"; exit 1; }
 	@command -v $(EQCHECK) >/dev/null || { echo "$(EQCHECK) not found"; exit 1; }
 
-# one run in build/pnr/<run>/: synthesis, reference, layout, equivalence,
-# figures; every step that fails fails the run
-$(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-check-platform
+# one run in build/pnr/<run>/: layout, figures and equivalence; every step
+# that fails fails the run
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@$(MAKE) --no-print-directory pnr-layout-$*; layout=$$?; \
+	if [ -f $(PNR_DIR)/$*/flow/results/asap7/$(call pnr_top,$*)/base/6_final.v ]; then \
+	  $(MAKE) --no-print-directory pnr-eq-$*; eq=$$?; else eq=1; fi; \
+	echo "run $* finished $$(date -u +%H:%M:%S)"; \
+	[ $$layout -eq 0 ] && [ $$eq -eq 0 ]
+
+# synthesis, reference, layout and figures
+$(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%: pnr-check-platform
 	@rm -rf $(PNR_DIR)/$* $(call pnr_synth_dir,$*)
 	@mkdir -p $(PNR_DIR)/$*/eq/in $(call pnr_synth_dir,$*)
 	@echo "layout of $(call pnr_top,$*) from $(call pnr_list,$*), started $$(date -u +%H:%M:%S)"
@@ -51,10 +60,7 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%: pnr-check-platform
 		|| { echo "FAILED $*: layout, see $(PNR_DIR)/$*/flow.log"; tail -n 5 $(PNR_DIR)/$*/flow.log; exit 1; }
 	@echo "layout of $* done $$(date -u +%H:%M:%S)"
 	@$(PYTHON) syn/pnr_report.py $*=$(PNR_DIR)/$*/flow >$(PNR_DIR)/$*/figures.txt; \
-		rc=$$?; cat $(PNR_DIR)/$*/figures.txt; \
-		$(MAKE) --no-print-directory pnr-eq-$*; eq=$$?; \
-		echo "run $* finished $$(date -u +%H:%M:%S)"; \
-		[ $$rc -eq 0 ] && [ $$eq -eq 0 ]
+		rc=$$?; cat $(PNR_DIR)/$*/figures.txt; [ $$rc -eq 0 ]
 
 # the routed netlist against the RTL, macros compared at their pins; the
 # checker wants its inputs one folder below the folder that it runs in
@@ -70,16 +76,20 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 	   echo "verilog_design2_top: '$(call pnr_top,$*)'"; \
 	   echo "liberty_files: [$(call pnr_yaml_list,$(abspath $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)))]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   if grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/in/ref.findings; then \
+	     echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
 	   echo "coarse_cells: true"; \
 	   if [ -n "$(call pnr_two_clocks,$*)" ]; then \
 	     echo "clock: ['clk', 'sat_clk']"; echo "control_rule: off"; \
 	   else echo "clock: ['clk']"; fi; \
 	   echo "hints: ['in/stages']"; \
-	   echo "threads: $(PNR_SYNTH_THREADS)"; \
+	   echo "threads: $(PNR_EQ_THREADS)"; \
 	   echo "budget_wall_s: $(PNR_EQ_WALL_S)"; \
 	   echo "report_json: 'report.json'"; \
 	 } >$(PNR_DIR)/$*/eq/job.yaml
+	@echo "equivalence of $* started $$(date -u +%H:%M:%S)"
+	@grep -E '^(x|undriven|full_case|parallel_case) ' $(PNR_DIR)/$*/eq/in/ref.findings \
+		| sed 's/^/reference finding, x taken as any value: /' || true
 	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml >eq.log 2>&1; rc=$$?; \
 		grep -E 'Verdict' eq.log | tail -n 1; \
 		echo "equivalence $*: exit $$rc"; [ $$rc -eq 0 ]
