@@ -21,8 +21,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 45
-export PLACE_DENSITY ?= 0.60
+# the BCH decoder's syndrome and Chien matrices are bound by wires, and at
+# 45% its global route overflowed on 7% of the tracks
+MGZ_UTILIZATION_mgz_bch = 25
+MGZ_DENSITY_mgz_bch = 0.35
+export CORE_UTILIZATION ?= $(or $(MGZ_UTILIZATION_$(DESIGN_NAME)),45)
+export PLACE_DENSITY ?= $(or $(MGZ_DENSITY_$(DESIGN_NAME)),0.60)
 
 # repair every failing end, with a little margin for the routed parasitics
 export TNS_END_PERCENT = 100
