@@ -187,7 +187,8 @@ Missed targets
   the input stage), and in the whole builds by 204 ps (large, demapper) and
   239 ps (small, sequencer descriptor fetch). The whole builds were last
   synthesized before the final changes to the bit deinterleaver's close logic
-  and the pool's order queue head. No layout has been run.
+  and the pool's order queue head. The layout results are listed under
+  Layout below.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -198,14 +199,48 @@ Missed targets
   (``make accuracy``), which the decoder matches bit for bit on every tested
   frame, and not on RTL simulations of 500 frames a point.
 
+Layout
+------
+
+These runs of ``make pnr`` (README, Layout) miss a pass criterion or were
+not run. The timing figures of a run that stopped early are those of the
+flow's global-route report, worst over both corners.
+
+- Cell input (``make pnr-cellin``): the router leaves 3,324 DRC violations
+  (mostly M4 spacing and end-of-line rules), and 3,267 of them lie inside or
+  within 0.5 um of the 32 ``fakeregfile_128x64`` macros, at their M4 signal
+  pins beside the macros' own M4 supply stripes. The two
+  ``fakeregfile_64x64`` macros have 6. Extraction then refuses the layout, so
+  the final report and the equivalence check did not run. After global
+  routing, setup slack is +297 ps and hold slack +24 ps (24,769 cells, 34
+  macros). Moving tracks to the pins or keeping vias inside them did not
+  lower the count.
+- Registers (``make pnr-regs``): the router leaves 2,193 violations and
+  unrouted nets, and 2,157 of the violations lie inside or within 0.5 um of
+  the 32 ``fakeregfile_128x64`` macros; the eight ``fakeram7_2048x39`` macros
+  have none. After global routing, setup slack is +198 ps and hold slack
+  +11 ps (104,044 cells, 40 macros). The final report and the equivalence
+  check did not run.
+- Whole small build (``make pnr-small``): not run. It has about 620,000 cells,
+  and from the unit runs on the shared machine (a 177,000-cell unit took
+  about 40 minutes) it would not have finished in the time that was left.
+- Each unit run takes its reset input as asynchronous (a false path), so the
+  release of the reset from the top's synchronizers is timed only in the
+  whole small build, which was not run. Recovery and removal inside a unit
+  are timed from clock tree synthesis on.
+- The sequencer's reference holds x where the RTL reads past the end of
+  ``seen_q`` (``mgz_seq_fetch.sv``) and ``touched_q`` (``mgz_seq.sv``), 180
+  entries indexed by 8 bits, so its equivalence check takes such a value as
+  any value (``golden_x: dont_care``). Simulation gives x on such a read.
+
 Features not built yet
 ----------------------
 
 - ``make coverage`` and ``make pnr`` are not part of CI. ``make coverage``
   needs coverage builds of every unit bench and of the small top on top of
   CI's own builds, which does not fit the CI time on a 2-core machine.
-  ``make pnr``, the equivalence check of routed netlists and the gate-level
-  test have not been run.
+  ``make pnr`` runs a unit in 2 to 40 minutes on three cores. The gate-level
+  test of the synthesized netlist has not been built.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,

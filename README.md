@@ -38,6 +38,7 @@ make elab      # synthesis-tool check for latches, loops and undriven nets
 make mutants   # deliberate test bugs of dv/mutants/mutants.tsv, one at a time
 make formal    # SymbiYosys proofs at small sizes
 make coverage  # Verilator line, branch and cover-point coverage of the RTL
+make pnr       # layout, signoff figures and equivalence of every layout run
 make test-verilator  # one frame test on a Verilator build of the small top
 ```
 
@@ -45,7 +46,8 @@ make test-verilator  # one frame test on a Verilator build of the small top
 Tests that fail and are listed in `doc/known_issues.rst` do not fail the run.
 CI runs `.ci/run`, which installs the Python packages (NumPy, galois 0.4.11,
 pytest) and runs lint, test, elab, the mutants, the proofs and the Verilator
-frame test. `make coverage` runs outside CI (see `doc/verification.rst`).
+frame test. `make coverage` runs outside CI (see `doc/verification.rst`), and
+so does `make pnr`.
 
 ## Features
 
@@ -125,6 +127,34 @@ The unit runs were made on the RTL as each unit was last changed, and the
 whole-build runs before the last changes to the bit deinterleaver's close
 logic and the pool's order queue head; those two units were not synthesized
 again after them.
+
+### Layout
+
+`make pnr` lays out the small build whole and the large build unit by unit.
+Each of the nine units is laid out alone in its
+large-build configuration (`make pnr-<unit>`, for example `make pnr-out`),
+and the small build as one block (`make pnr-small`). Every run uses the same
+flow settings (`syn/config.mk`) and constraints (`syn/mgz.sdc`): the core
+clock at 2,222 ps, the satellite clock at 4,444 ps, and port delays of 30%
+(maximum) and 5% (minimum) of the period on every port. Setup and hold are
+timed at the slow (WC) and fast (BC) corners. A run passes with every net
+routed, no DRC violation left by the router, no negative slack at either
+corner and the routed netlist proved equal to the RTL.
+
+Slacks are the worst over each corner's paths, in ps. The figures were
+measured by the make target in the first column, on the RTL of this
+branch.
+
+| run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| output | 12,108 | 0 | 1,474 | 51.5% | +164 / 0 | +45 / 0 | +548 / 0 | +39 / 0 | 0 | 0 | equal | `make pnr-out` |
+| sequencer | 12,083 | 0 | 1,776 | 47.9% | +316 / 0 | +50 / 0 | +611 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
+| demapper | 108,510 | 0 | 14,830 | 47.2% | +275 / 0 | +69 / 0 | +1071 / 0 | +28 / 0 | 0 | 0 | equal | `make pnr-demap` |
+
+The cell input, the register block, the BCH decoder, the bit deinterleaver,
+the pool, the LDPC core and the whole small build are not in the table: they
+failed a criterion or were not run, as `doc/known_issues.rst` lists under
+Layout with their figures.
 
 ### Iterations the core leaves
 
