@@ -228,10 +228,14 @@ flow's global-route report, worst over both corners.
   release of the reset from the top's synchronizers is timed only in the
   whole small build, which was not run. Recovery and removal inside a unit
   are timed from clock tree synthesis on.
-- The sequencer's reference holds x where the RTL reads past the end of
-  ``seen_q`` (``mgz_seq_fetch.sv``) and ``touched_q`` (``mgz_seq.sv``), 180
-  entries indexed by 8 bits, so its equivalence check takes such a value as
-  any value (``golden_x: dont_care``). Simulation gives x on such a read.
+- The references of the sequencer and the BCH decoder hold x, so their
+  equivalence checks take such a value as any value (``golden_x:
+  dont_care``). The sequencer reads past the end of ``seen_q``
+  (``mgz_seq_fetch.sv``) and ``touched_q`` (``mgz_seq.sv``), 180 entries
+  indexed by 8 bits, and the BCH decoder reads past the 24 entries of a flop
+  memory of ``mgz_ram_1r1w``. Simulation gives x on such a read. The cell
+  input, register block and bit deinterleaver hold x as well, but their
+  checks did not run.
 
 Features not built yet
 ----------------------

@@ -143,16 +143,18 @@ corner and the routed netlist proved equal to the RTL.
 
 Slacks are the worst over each corner's paths, in ps. The figures were
 measured by the make target in the first column, on the RTL of this
-branch.
+branch. "x as any value" marks a check in which a value that the RTL leaves
+open (x) could take any value (see the known issues).
 
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | output | 12,108 | 0 | 1,474 | 51.5% | +164 / 0 | +45 / 0 | +548 / 0 | +39 / 0 | 0 | 0 | equal | `make pnr-out` |
-| sequencer | 12,083 | 0 | 1,776 | 47.9% | +316 / 0 | +50 / 0 | +611 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
+| sequencer | 12,083 | 0 | 1,776 | 47.9% | +316 / 0 | +50 / 0 | +611 / 0 | +25 / 0 | 0 | 0 | equal, x as any value | `make pnr-seq` |
 | demapper | 108,510 | 0 | 14,830 | 47.2% | +275 / 0 | +69 / 0 | +1071 / 0 | +28 / 0 | 0 | 0 | equal | `make pnr-demap` |
+| BCH decoder | 265,768 | 0 | 30,054 | 31.2% | +289 / 0 | +56 / 0 | +1044 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
 
-The cell input, the register block, the BCH decoder, the bit deinterleaver,
-the pool, the LDPC core and the whole small build are not in the table: they
+The cell input, the register block, the bit deinterleaver, the pool, the
+LDPC core and the whole small build are not in the table: they
 failed a criterion or were not run, as `doc/known_issues.rst` lists under
 Layout with their figures.
 
