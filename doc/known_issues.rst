@@ -221,6 +221,19 @@ flow's global-route report, worst over both corners.
   have none. After global routing, setup slack is +198 ps and hold slack
   +11 ps (104,044 cells, 40 macros). The final report and the equivalence
   check did not run.
+- Bit deinterleaver (``make pnr-bitdi``): the router leaves 5,652
+  violations and unrouted nets, and 5,576 of the 5,587 that it reports lie
+  inside or within 0.5 um of the 48 ``fakeregfile_128x64`` macros; the six
+  ``fakeregfile_64x64`` macros have 4 near them. After global routing, setup
+  slack is +583 ps and hold slack +14 ps (229,797 cells, 54 macros). The
+  final report and the equivalence check did not run.
+- In every run, the violations gather at ``fakeregfile_128x64``, whose M4
+  pins cannot be reached within the rules, while ``fakeregfile_64x64`` and
+  the ``fakeram7`` macros route nearly clean. The RAM wrappers pick that
+  macro for 128-word arrays, and every unit that has one fails the DRC
+  criterion.
+- LDPC core (``make pnr-ldpc``): not run. The runs above took the time, and
+  at 335,000 cells it would not have finished in the time that was left.
 - Whole small build (``make pnr-small``): not run. It has about 620,000 cells,
   and from the unit runs on the shared machine (a 177,000-cell unit took
   about 40 minutes) it would not have finished in the time that was left.
