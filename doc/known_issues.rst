@@ -229,9 +229,9 @@ flow's global-route report, worst over both corners.
   final report and the equivalence check did not run.
 - In every run, the violations gather at ``fakeregfile_128x64``, whose M4
   pins cannot be reached within the rules, while ``fakeregfile_64x64`` and
-  the ``fakeram7`` macros route nearly clean. The RAM wrappers pick that
-  macro for 128-word arrays, and every unit that has one fails the DRC
-  criterion.
+  the ``fakeram7`` macros route nearly clean. The RAM wrappers pick the
+  macro that tiles an array in the least area (``mgz_ram_pkg``), which is
+  often that one, and every unit that has one fails the DRC criterion.
 - LDPC core (``make pnr-ldpc``): not run. The runs above took the time, and
   at 335,000 cells it would not have finished in the time that was left.
 - Whole small build (``make pnr-small``): not run. It has about 620,000 cells,
