@@ -227,6 +227,19 @@ flow's global-route report, worst over both corners.
   ``fakeregfile_64x64`` macros have 4 near them. After global routing, setup
   slack is +583 ps and hold slack +14 ps (229,797 cells, 54 macros). The
   final report and the equivalence check did not run.
+- Pool (``make pnr-pool``): 156,036 cells and 366 macros (270
+  ``fakeram_256x64``, 96 ``fakeregfile_128x64``) on a 45% core. After clock
+  tree synthesis the slow corner misses setup by 325 ps (TNS -140,223 ps),
+  from ``chunk_rd_ptr_q`` to the output ``pool_regs_rb_ready``, and the
+  readback path from ``u_llr.read_slot_p1`` to ``u_llr.rb_data_p2`` by
+  192 ps. Hold misses by 692 ps (TNS -676,325 ps), from the input
+  ``cellin_pool_alloc_req[157]`` to ``sub_frame_q[640]``. The clock tree
+  reaches the registers about 0.98 ns after the clock port, and the port
+  delays are timed against the clock at the port, so the port paths lose
+  that latency on setup and gain it on hold; port delays on a virtual clock
+  that follows the tree would model the neighbouring units. Global routing
+  stopped with congestion (23,894 tracks of overflow on 14,634 gcell edges),
+  so the pool was not routed, reported or checked for equivalence.
 - In every run, the violations gather at ``fakeregfile_128x64``, whose M4
   pins cannot be reached within the rules, while ``fakeregfile_64x64`` and
   the ``fakeram7`` macros route nearly clean. The RAM wrappers pick the
