@@ -207,8 +207,9 @@ not run. The timing figures of a run that stopped early are those of the
 flow's global-route report, worst over both corners.
 
 - Cell input (``make pnr-cellin``): the router leaves 3,324 DRC violations
-  (mostly M4 spacing and end-of-line rules), and 3,267 of them lie inside or
-  within 0.5 um of the 32 ``fakeregfile_128x64`` macros, at their M4 signal
+  (mostly M4 spacing and end-of-line rules), and 3,267 of the 3,321 that it
+  reports lie inside or within 0.5 um of the 32 ``fakeregfile_128x64``
+  macros, at their M4 signal
   pins beside the macros' own M4 supply stripes. The two
   ``fakeregfile_64x64`` macros have 6. Extraction then refuses the layout, so
   the final report and the equivalence check did not run. After global
@@ -216,8 +217,8 @@ flow's global-route report, worst over both corners.
   macros). Moving tracks to the pins or keeping vias inside them did not
   lower the count.
 - Registers (``make pnr-regs``): the router leaves 2,193 violations and
-  unrouted nets, and 2,157 of the violations lie inside or within 0.5 um of
-  the 32 ``fakeregfile_128x64`` macros; the eight ``fakeram7_2048x39`` macros
+  unrouted nets, and 2,157 of the 2,163 that it reports lie inside or within
+  0.5 um of the 32 ``fakeregfile_128x64`` macros; the eight ``fakeram7_2048x39`` macros
   have none. After global routing, setup slack is +198 ps and hold slack
   +11 ps (104,044 cells, 40 macros). The final report and the equivalence
   check did not run.
@@ -231,8 +232,8 @@ flow's global-route report, worst over both corners.
   ``fakeram_256x64``, 96 ``fakeregfile_128x64``) on a 45% core. After clock
   tree synthesis the slow corner misses setup by 325 ps (TNS -140,223 ps),
   from ``chunk_rd_ptr_q`` to the output ``pool_regs_rb_ready``, and the
-  readback path from ``u_llr.read_slot_p1`` to ``u_llr.rb_data_p2`` by
-  192 ps. Hold misses by 692 ps (TNS -676,325 ps), from the input
+  register path from ``u_llr.read_slot_p1`` to ``u_llr.rb_data_p2`` (the
+  slot and word choice of a readback behind the macros) by 192 ps. Hold misses by 692 ps (TNS -676,325 ps), from the input
   ``cellin_pool_alloc_req[157]`` to ``sub_frame_q[640]``. The clock tree
   reaches the registers about 0.98 ns after the clock port, and the port
   delays are timed against the clock at the port, so the port paths lose
@@ -248,8 +249,9 @@ flow's global-route report, worst over both corners.
 - LDPC core (``make pnr-ldpc``): not run. The runs above took the time, and
   at 335,000 cells it would not have finished in the time that was left.
 - Whole small build (``make pnr-small``): not run. It has about 620,000 cells,
-  and from the unit runs on the shared machine (a 177,000-cell unit took
-  about 40 minutes) it would not have finished in the time that was left.
+  and from the unit runs on the shared machine (the BCH decoder, 177,000
+  cells after synthesis, took about 30 minutes) it would not have finished
+  in the time that was left.
 - Each unit run takes its reset input as asynchronous (a false path), so the
   release of the reset from the top's synchronizers is timed only in the
   whole small build, which was not run. Recovery and removal inside a unit
@@ -269,7 +271,7 @@ Features not built yet
 - ``make coverage`` and ``make pnr`` are not part of CI. ``make coverage``
   needs coverage builds of every unit bench and of the small top on top of
   CI's own builds, which does not fit the CI time on a 2-core machine.
-  ``make pnr`` runs a unit in 2 to 40 minutes on three cores. The gate-level
+  ``make pnr`` runs a unit in 2 to 30 minutes on three cores. The gate-level
   test of the synthesized netlist has not been built.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
