@@ -237,7 +237,8 @@ Missed targets
   products, whose carry chains the synthesis tool builds as small as the
   slack it sees allows. The register block's worst estimate path (+29 ps) is
   the code-slot header lookup from input to output port, and the cell
-  input's (+16 ps) ends at the pool allocation request port.
+  input's (+16 ps) ends at the pool allocation request port. The layout
+  results are listed under Layout below.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -248,14 +249,79 @@ Missed targets
   (``make accuracy``), which the decoder matches bit for bit on every tested
   frame, and not on RTL simulations of 500 frames a point.
 
+Layout
+------
+
+These runs of ``make pnr`` (README, Layout) miss a pass criterion or were
+not run. The timing figures of a run that stopped early are those of the
+flow's global-route report, worst over both corners.
+
+- Cell input (``make pnr-cellin``): the router leaves 3,324 DRC violations
+  (mostly M4 spacing and end-of-line rules), and 3,267 of the 3,321 that it
+  reports lie inside or within 0.5 um of the 32 ``fakeregfile_128x64``
+  macros, at their M4 signal
+  pins beside the macros' own M4 supply stripes. The two
+  ``fakeregfile_64x64`` macros have 6. Extraction then refuses the layout, so
+  the final report and the equivalence check did not run. After global
+  routing, setup slack is +297 ps and hold slack +24 ps (24,769 cells, 34
+  macros). Moving tracks to the pins or keeping vias inside them did not
+  lower the count.
+- Registers (``make pnr-regs``): the router leaves 2,193 violations and
+  unrouted nets, and 2,157 of the 2,163 that it reports lie inside or within
+  0.5 um of the 32 ``fakeregfile_128x64`` macros; the eight ``fakeram7_2048x39`` macros
+  have none. After global routing, setup slack is +198 ps and hold slack
+  +11 ps (104,044 cells, 40 macros). The final report and the equivalence
+  check did not run.
+- Bit deinterleaver (``make pnr-bitdi``): the router leaves 5,652
+  violations and unrouted nets, and 5,576 of the 5,587 that it reports lie
+  inside or within 0.5 um of the 48 ``fakeregfile_128x64`` macros; the six
+  ``fakeregfile_64x64`` macros have 4 near them. After global routing, setup
+  slack is +583 ps and hold slack +14 ps (229,797 cells, 54 macros). The
+  final report and the equivalence check did not run.
+- Pool (``make pnr-pool``): 156,036 cells and 366 macros (270
+  ``fakeram_256x64``, 96 ``fakeregfile_128x64``) on a 45% core. After clock
+  tree synthesis the slow corner misses setup by 325 ps (TNS -140,223 ps),
+  from ``chunk_rd_ptr_q`` to the output ``pool_regs_rb_ready``, and the
+  register path from ``u_llr.read_slot_p1`` to ``u_llr.rb_data_p2`` (the
+  slot and word choice of a readback behind the macros) by 192 ps. Hold misses by 692 ps (TNS -676,325 ps), from the input
+  ``cellin_pool_alloc_req[157]`` to ``sub_frame_q[640]``. The clock tree
+  reaches the registers about 0.98 ns after the clock port, and the port
+  delays are timed against the clock at the port, so the port paths lose
+  that latency on setup and gain it on hold; port delays on a virtual clock
+  that follows the tree would model the neighbouring units. Global routing
+  stopped with congestion (23,894 tracks of overflow on 14,634 gcell edges),
+  so the pool was not routed, reported or checked for equivalence.
+- In every run, the violations gather at ``fakeregfile_128x64``, whose M4
+  pins cannot be reached within the rules, while ``fakeregfile_64x64`` and
+  the ``fakeram7`` macros route nearly clean. The RAM wrappers pick the
+  macro that tiles an array in the least area (``mgz_ram_pkg``), which is
+  often that one, and every unit that has one fails the DRC criterion.
+- LDPC core (``make pnr-ldpc``): not run. The runs above took the time, and
+  at 335,000 cells it would not have finished in the time that was left.
+- Whole small build (``make pnr-small``): not run. It has about 620,000 cells,
+  and from the unit runs on the shared machine (the BCH decoder, 177,000
+  cells after synthesis, took about 30 minutes) it would not have finished
+  in the time that was left.
+- Each unit run takes its reset input as asynchronous (a false path), so the
+  release of the reset from the top's synchronizers is timed only in the
+  whole small build, which was not run. Recovery and removal inside a unit
+  are timed from clock tree synthesis on.
+- The references of the sequencer and the BCH decoder hold x, so their
+  equivalence checks take such a value as any value (``golden_x:
+  dont_care``). The sequencer reads past the end of ``seen_q``
+  (``mgz_seq_fetch.sv``) and ``touched_q`` (``mgz_seq.sv``), 180 entries
+  indexed by 8 bits, and the BCH decoder reads past the 24 entries of a flop
+  memory of ``mgz_ram_1r1w``. Simulation gives x on such a read. The cell
+  input, register block and bit deinterleaver hold x as well, but their
+  checks did not run.
+
 Features not built yet
 ----------------------
 
 - ``make coverage`` and ``make pnr`` are not part of CI. ``make coverage``
   needs coverage builds of every unit bench and of the small top on top of
   CI's own builds, which does not fit the CI time on a 2-core machine.
-  ``make pnr`` and the equivalence check of routed netlists have not been
-  run.
+  ``make pnr`` runs a unit in 2 to 30 minutes on three cores.
 - The gate-level runs (``make gate-reset``, ``make gate-sim``) are not part
   of CI and were run on the small build's synthesized netlist only, not on a
   routed one and not on the large build. Both pass. The netlist was not
