@@ -65,7 +65,7 @@ PATH_UNITS := u_seq u_ldpc
 synth-top-paths synth-top-small-paths: synth-%-paths: synth-check-platform
 	@dir=$(if $(filter top-small,$*),$(SYNTH_DIR)/small/top,$(SYNTH_DIR)/top); \
 	test -f $$dir/mgz_top.v || { echo "no netlist in $$dir: run make synth-$* first"; exit 1; }; \
-	$(GATESYN) tools/synth_paths.tcl mgz_top $$dir/mgz_top.v syn/mgz_top.sdc $(SYNTH_THREADS) \
+	$(GATESYN) tools/synth_paths.tcl mgz_top $$dir/mgz_top.v $(SYNTH_SDC) $(SYNTH_THREADS) \
 		"$(PATH_UNITS)" $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) >$$dir/paths.log 2>&1 || \
 		{ echo "FAILED: see $$dir/paths.log"; exit 1; }; \
 	grep -E '^(== |Endpoint|Startpoint)' $$dir/paths.log; \
