@@ -140,7 +140,25 @@ module mgz_out
       issue_next[t] = ring_next(issue_index_q[t], regs_all_stream_cfg[t].out_ring_size);
       ring_full[t] = regs_all_stream_cfg[t].out_ring_size == '0 ||
           issue_next[t] == regs_all_stream_cfg[t].out_rd_index;
-      eligible[t] = pool_out_head_valid[t] && !ring_full[t];
+    end
+  end
+
+  // Ring room is registered, a cycle late. A pick leaves the idle record
+  // state for at least two cycles, so no pick sees the stale room of the
+  // stream picked before it.
+  logic [STREAMS-1:0] ring_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_full_q <= '1;
+    end else begin
+      ring_full_q <= ring_full;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < STREAMS; t++) begin
+      eligible[t] = pool_out_head_valid[t] && !ring_full_q[t];
     end
   end
 
