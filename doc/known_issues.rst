@@ -222,23 +222,22 @@ Missed targets
   - ``coverage c_abort_regrant``
 
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block, the whole large build with 29 ps and the
-  whole small build with 1 ps to spare (``make synth-top``,
-  ``make synth-top-small``; the README lists every unit). Since those
-  whole-build runs every unit has been pipelined further, and each unit alone
-  meets 2,222 ps with ideal clocks in the large build (the README's unit
-  rows), except the sequencer, which misses by 15 ps alone at 90 lanes
-  (``make synth-seq-small``, window scan to the issue register) and by 22 ps
-  in the whole large build, from the pool's decode queue read through the
-  frame on offer to the enable of the descriptor fetch's walk registers
-  (``make synth-top-paths``). The sequencer's unit figures moved by up to
-  100 ps between runs of nearly the same RTL, so its margins are not firm.
-  At the estimate the demapper keeps only 3 ps, on the weight digit
-  products, whose carry chains the synthesis tool builds as small as the
-  slack it sees allows. The register block's worst estimate path (+29 ps) is
-  the code-slot header lookup from input to output port, and the cell
-  input's (+16 ps) ends at the pool allocation request port. The layout
-  results are listed under Layout below.
+  estimate of the laid-out block (whole large build +9 ps, ``make
+  synth-top``; whole small build +5 ps, ``make synth-top-small``; the README
+  lists every unit). With ideal clocks the bit deinterleaver misses by 7 ps
+  and the BCH decoder by 123 ps alone (``make synth-bitdi``, ``make
+  synth-bch``), and the whole builds by 256 ps (large) and 122 ps (small),
+  both on the bit deinterleaver's merge stage (``merge_q`` to
+  ``update_stored_q``). The BCH decoder's path runs through the Chien
+  search's pending flags, and the sequencer's, which misses by 15 ps alone
+  at 90 lanes (``make synth-seq-small``), from the window scan to the issue
+  register. Every unit and the whole builds were pipelined once, and the
+  RAM wrappers and the output unit's ring check once more after the whole
+  builds were run again; these are the best figures. The ideal-clock figures
+  of one unit moved by up to 100 ps between runs of nearly the same RTL, and
+  the BCH decoder's fell from +97 ps to -123 ps when the synthesis runs took
+  the layout's constraints file, so margins of this size are not firm. At
+  the estimate the bit deinterleaver and the LDPC core keep only 7 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

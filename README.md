@@ -99,8 +99,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +29 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +1 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +9 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +5 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -256 ps (bit deinterleaver merge stage, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -122 ps (same path) | `make synth-top-small` |
 | line and branch coverage of the RTL | 90% | 89.3% lines, 89.4% branches (incomplete run, see the known issues) | `make coverage` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
@@ -111,26 +113,23 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| registers | 67,339 | 15,510 | 47,077 (35,637) | +29 | +45 | `make synth-regs` |
-| cell input | 13,840 | 3,136 | 11,349 (9,265) | +16 | +195 | `make synth-cellin` |
-| demapper | 106,968 | 20,871 | 15,172 | +3 | +118 | `make synth-demap` |
-| bit deinterleaver | 223,654 | 53,870 | 46,547 (14,585) | +8 | +95 | `make synth-bitdi` |
-| pool | 47,472 | 7,937 | 218,753 | +9 | +49 | `make synth-pool` |
-| sequencer | 10,648 | 2,318 | 1,687 | +39 | +124 | `make synth-seq` |
-| sequencer, 90 lanes | 10,949 | 2,299 | 1,712 | +28 | -15 | `make synth-seq-small` |
-| LDPC core | 326,038 | 42,906 | 152,430 (109,819) | +91 | +80 | `make synth-ldpc` |
-| LDPC core, 90 lanes | 112,948 | 19,101 | 97,630 (82,052) | +21 | +234 | `make synth-ldpc-small` |
-| BCH decoder | 176,960 | 9,696 | 24,138 | +66 | +97 | `make synth-bch` |
-| output | 9,568 | 1,378 | 1,296 | +35 | +36 | `make synth-out` |
-| whole large build | 941,301 | 145,577 | 513,297 (381,475) | +29 | -204 | `make synth-top` |
-| whole small build | 620,788 | 113,134 | 335,813 (247,624) | +1 | -239 | `make synth-top-small` |
+| registers | 67,608 | 15,594 | 47,094 (35,637) | +15 | +113 | `make synth-regs` |
+| cell input | 15,203 | 3,448 | 11,528 (9,265) | +17 | +201 | `make synth-cellin` |
+| demapper | 107,183 | 20,871 | 15,191 | +26 | +114 | `make synth-demap` |
+| bit deinterleaver | 226,061 | 55,363 | 47,358 (14,585) | +7 | -7 | `make synth-bitdi` |
+| pool | 104,220 | 25,356 | 227,244 (212,170) | +19 | +9 | `make synth-pool` |
+| sequencer | 10,718 | 2,324 | 1,691 | +26 | +161 | `make synth-seq` |
+| LDPC core | 449,514 | 78,992 | 171,347 (109,819) | +7 | +105 | `make synth-ldpc` |
+| BCH decoder | 176,994 | 9,709 | 24,108 | +21 | -123 | `make synth-bch` |
+| output | 9,269 | 1,386 | 1,273 | +112 | +265 | `make synth-out` |
+| whole large build | 1,159,545 | 213,146 | 546,366 (381,475) | +9 | -256 | `make synth-top` |
+| whole small build | 714,069 | 142,777 | 350,370 (247,624) | +5 | -122 | `make synth-top-small` |
 
-The 90-lane rows synthesize the unit alone with the small build's lane count.
-The unit runs were made on the RTL as each unit was last changed, and the
-whole-build runs before the demapper, the register block, the cell input and
-the bit deinterleaver were pipelined further, the bit deinterleaver's parity
-word queues and the last change to the pool's order queue head; the whole
-builds were not synthesized again after them.
+Every figure above comes from one run of the final RTL with the constraints
+of `syn/mgz.sdc`, except the whole small build's, which was run before the
+output unit's ring room was registered. The RAM wrappers' own read register
+(see `doc/known_issues.rst`) adds most of the flops since the previous runs.
+The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
 
