@@ -10,10 +10,15 @@ SIM_RANDOM = --two-state=random:$(SIM_SEED)
 
 # $(1) run name, $(2) top, $(3) random-state module or none, $(4) options and
 # files
+# with SIM_STOP_FIRST=1 (the mutant runs) a target stops at its first failing
+# run
 define sim_run
-	@mkdir -p $(SIM_BUILD)
-	@$(POPPY) sim --top $(2) --seed $(SIM_SEED) $(if $(filter-out none,$(3)),$(SIM_RANDOM) --two-state-module $(3)) $(4) \
-	  >$(SIM_BUILD)/$(1).log 2>&1; echo "run $(1) exit $$?" >>$(SIM_BUILD)/$(1).log
+	@mkdir -p $(SIM_BUILD); rm -f $(SIM_BUILD)/$(1).log
+	@if [ "$(SIM_STOP_FIRST)" != 1 ] || [ ! -e $(SIM_BUILD)/$@.stop ]; then \
+	  $(POPPY) sim $(POPPY_THREADS) --top $(2) --seed $(SIM_SEED) $(if $(filter-out none,$(3)),$(SIM_RANDOM) --two-state-module $(3)) $(4) \
+	    >$(SIM_BUILD)/$(1).log 2>&1; rc=$$?; echo "run $(1) exit $$rc" >>$(SIM_BUILD)/$(1).log; \
+	  if [ $$rc -ne 0 ] || ! grep -qE '(^|[^0-9])0 failed' $(SIM_BUILD)/$(1).log; then touch $(SIM_BUILD)/$@.stop; fi; \
+	fi
 
 endef
 
@@ -22,6 +27,9 @@ endef
 define sim_total
 	@passed=0; failed=0; \
 	for log in $(addprefix $(SIM_BUILD)/,$(addsuffix .log,$(2))); do \
+	  if [ "$(SIM_STOP_FIRST)" = 1 ] && [ -e $(SIM_BUILD)/$@.stop ] && [ ! -e $$log ]; then \
+	    echo "$$(basename $$log .log): not run after the first failing run"; continue; \
+	  fi; \
 	  grep -E '^(PASS|FAIL)' $$log; \
 	  line=$$(grep -E '([0-9]+) passed, ([0-9]+) failed' $$log | tail -n 1); \
 	  p=$$(sed -nE 's/.*\b([0-9]+) passed, ([0-9]+) failed.*/\1/p' <<<"$$line"); \
@@ -30,6 +38,7 @@ define sim_total
 	    echo "FAIL $$(basename $$log .log): no result or non-zero exit"; failed=$$((failed + 1)); \
 	  else passed=$$((passed + p)); failed=$$((failed + f)); fi; \
 	done; \
+	rm -f $(SIM_BUILD)/$@.stop; \
 	echo "$(1): $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 endef
 
@@ -66,10 +75,11 @@ sim-poolout:
 sim-inpath:
 	@mkdir -p $(SIM_BUILD)/inpath; passed=0; failed=0; \
 	for run in $(INPATH_RUNS); do \
+	  if [ "$(SIM_STOP_FIRST)" = 1 ] && [ $$failed -gt 0 ]; then echo "later runs not run after the first failing run"; break; fi; \
 	  IFS=: read -r scenario seed args <<<"$$run"; \
 	  name=$$scenario-$$seed; dir=$(SIM_BUILD)/inpath/$$name; \
 	  if ! python3 $(INPATH_DIR)/inpath_ref.py $$scenario $$dir --seed $$seed > $$dir.log 2>&1 \
-	    || ! $(POPPY) sim --top tb_inpath --seed $$seed --two-state=random:$$seed --two-state-module mgz_bitdi \
+	    || ! $(POPPY) sim $(POPPY_THREADS) --top tb_inpath --seed $$seed --two-state=random:$$seed --two-state-module mgz_bitdi \
 	      $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpath.sv +vectors=$$dir +seed=$$seed $${args//+/ +} \
 	      >> $$dir.log 2>&1 \
 	    || ! grep -q '^RESULT PASS' $$dir.log; then \

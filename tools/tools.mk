@@ -2,6 +2,9 @@
 # driven net
 GATESYN ?= gatesyn
 POPPY ?= poppy
+# one thread a run: runs go side by side, and a second thread took as much
+# CPU again for the same wall time
+POPPY_THREADS ?= --threads 1 --build-threads 1
 
 include tools/sim.mk
 
@@ -14,7 +17,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/mgz_%.f
 include tools/synth.mk
 
 # top-level tests in the project's simulator, from the same sources
-TOP_SIM_RUN = $(POPPY) sim --top tb --timescale 1ps/1ps --two-state=random:1 --two-state-module mgz_top
+TOP_SIM_RUN = $(POPPY) sim $(POPPY_THREADS) --top tb --timescale 1ps/1ps --two-state=random:1 --two-state-module mgz_top
 TOP_SIM_SEED = --seed 
 # a later random-state option overrides the one above, so a test can start
 # the design from a state of its own seed
