@@ -16,7 +16,9 @@ $(addprefix lint-,$(BUILDS)): lint-%: rtl/mgz_%.f
 	$(SLANG) --quiet --top mgz_top -F $<
 
 # every suite prints its own "N passed, N failed" line; the runner adds them up
-TEST_SUITES ?= model-test test-ram test-regs test-cellin test-inpath test-poolout test-decoder test-decoder-small test-decoder-hazard test-decoder-issue test-bch test-top test-top-large
+# and starts the longest suites first
+TEST_SUITES ?= test-top-large test-top test-bch test-decoder-issue test-decoder-hazard test-decoder \
+	test-decoder-small test-inpath test-cellin test-poolout test-regs test-ram model-test
 
 test:
 	@BUILD=$(BUILD) dv/run_tests.sh $(TEST_SUITES)
@@ -40,3 +42,7 @@ MUTANTS_EQUIVALENT := M07 M19
 
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh $(MUTANTS_EQUIVALENT)
+
+# the builds and vector sets the suites share, made before the suites run
+.PHONY: test-prepare
+test-prepare: $(TEST_PREPARE)

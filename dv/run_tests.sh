@@ -6,14 +6,30 @@ build=${BUILD:-build}
 logs="$build/test-logs"
 mkdir -p "$logs"
 known=doc/known_issues.rst
+jobs=${TEST_JOBS:-$(nproc)}
 passed=0
 failed=0
 unexpected=0
 
+# the builds and vectors that several suites share are made first, side by
+# side, so that no two suites make the same file at once; a build error
+# shows up as a failure of the suites that need it
+make --no-print-directory -k -j "$jobs" test-prepare >"$logs/prepare.log" 2>&1
+
+# the suites run side by side and are judged in list order
+for suite in "$@"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  (
+    start=$(date +%s)
+    make --no-print-directory "$suite" >"$logs/$suite.log" 2>&1
+    echo "$? $(($(date +%s) - start))" >"$logs/$suite.rc"
+  ) &
+done
+wait
+
 for suite in "$@"; do
   log="$logs/$suite.log"
-  make --no-print-directory "$suite" >"$log" 2>&1
-  rc=$?
+  read -r rc seconds < <(cat "$logs/$suite.rc" 2>/dev/null || echo "255 0")
   line=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "FAIL $suite: no result line (exit $rc), see $log"
@@ -25,7 +41,7 @@ for suite in "$@"; do
   f=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$line")
   passed=$((passed + p))
   failed=$((failed + f))
-  echo "$suite: $p passed, $f failed"
+  echo "$suite: $p passed, $f failed (${seconds} s)"
   if [ "$f" -gt 0 ] || [ "$rc" -ne 0 ]; then
     # a failing test is accepted only if the known-issues list names it
     while read -r name; do

@@ -1,35 +1,43 @@
-# line and branch coverage of the RTL in Verilator: the unit benches and a few
-# top-level tests of the small build, merged into one report
+# line and branch coverage of the RTL in Verilator: the unit benches and a set
+# of top-level tests of the small build, merged into one report
 
 COV_DIR ?= $(abspath $(BUILD))/coverage
-COV_DATA = $(COV_DIR)/data
 COV_JOBS ?= 2
-COV_TOP_TESTS ?= mem_qpsk sat_qpsk both_lanes
 COV_UNIT_SUITES ?= test-ram test-regs test-cellin test-inpath test-poolout test-decoder \
 	test-decoder-small test-bch
 COV_TB = $(COV_DIR)/tb/verilator-small
 
-# with COVERAGE=1 every unit bench builds with coverage and each run writes
-# its own data file, named by target and start time
-COV_VFLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user -j $(COV_JOBS) --build-jobs $(COV_JOBS))
-COV_RUN = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COV_DATA)/$@-$$(date +%s%N).dat)
+# the shortest set of top-level tests that reaches every cover point of the
+# test plan that the unit benches cannot see, with mem_qpsk, the frame test of
+# test-verilator
+COV_TOP_TESTS ?= mem_qpsk bypass error_irq modes_budget stats axi_errors out_backpressure \
+	regs_access reset_core_traffic reset_sat_traffic
+COV_TOP_JOBS ?= $(shell nproc)
+
+# the unit benches are built once, with coverage, for make test and make
+# coverage alike; their runs take seconds, and a coverage build with its C++
+# at -O0 compiles in half the time of a plain build at Verilator's default
+UNIT_CFLAGS ?= -O0
+COV_VFLAGS = --coverage-line --coverage-user -CFLAGS $(UNIT_CFLAGS)
+# each run writes its data beside its log, under a name of its own
+cov_file = +verilator+coverage+file+$(1)
 
 .PHONY: coverage coverage-units coverage-top coverage-report test-verilator
 
 # the report also fails the run when a bench or test failed unexpectedly
 coverage:
-	@rm -rf $(COV_DATA) $(COV_DIR)/report.txt $(COV_DIR)/*.status
-	@mkdir -p $(COV_DATA)
+	@rm -rf $(COV_DIR)/report.txt $(COV_DIR)/*.status $(COV_DIR)/unit-data.txt
+	@mkdir -p $(COV_DIR)
+	@touch $(COV_DIR)/units.start
 	@$(MAKE) --no-print-directory coverage-units; echo $$? > $(COV_DIR)/units.status
 	@$(MAKE) --no-print-directory coverage-top; echo $$? > $(COV_DIR)/top.status
 	@$(MAKE) --no-print-directory coverage-report
 
-# the benches build in a folder of their own; MAKEFLAGS is cleared so that a
-# BUILD given on the command line does not reach them
+# the benches run again on the builds of make test; only data files written
+# by these runs are merged
 coverage-units:
-	@mkdir -p $(COV_DIR)/units $(COV_DATA)
-	@set -o pipefail; env -u MAKEFLAGS -u MAKELEVEL COVERAGE=1 COV_DIR=$(COV_DIR) \
-	  BUILD=$(COV_DIR)/units dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
+	@mkdir -p $(COV_DIR)
+	@set -o pipefail; BUILD=$(BUILD) dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
 
 # the top-level build runs a few tests only, so its C++ is compiled without
 # optimization, which takes a fraction of the time of the default
@@ -44,19 +52,32 @@ $(COV_TB)/Vtb: $(TB_SOURCES) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 	  { tail -n 20 $(@D)/build.log; rm -f $@; exit 1; }
 	@touch -r $(@D)/build.start $@
 
+# one top-level test on the coverage build; its verdict and data are kept
+# until the build or the vectors change, so test-verilator's run serves
+# make coverage too
+$(COV_DIR)/top/%.out: $(COV_TB)/Vtb $(MODEL_VECTOR_STAMP)
+	@mkdir -p $(@D)
+	@rm -f $(@D)/$*.dat
+	-@TB_RUN="$(COV_TB)/Vtb +verilator+rand+reset+2 +DUMP_DIR=$(COV_DIR)/top-logs \
+	  +verilator+coverage+file+$(@D)/$*.dat" TB_SEED_OPTION=+verilator+seed+ \
+	  TB_VECTORS=$(TB_VECTORS) TB_TIMEOUT=$(TB_TIMEOUT) \
+	  dv/tb/run_top.sh $(COV_DIR)/top-logs $* > $@.tmp 2>&1
+	@mv $@.tmp $@
+
 # a build error leaves every test to fail by itself
 coverage-top: tb-vectors
 	-@$(MAKE) --no-print-directory $(COV_TB)/Vtb
-	@mkdir -p $(COV_DATA); passed=0; failed=0; unexpected=0; \
+	-@$(MAKE) --no-print-directory -j $(COV_TOP_JOBS) $(patsubst %,$(COV_DIR)/top/%.out,$(COV_TOP_TESTS))
+	@passed=0; failed=0; unexpected=0; \
 	for test in $(COV_TOP_TESTS); do \
-	  TB_RUN="$(COV_TB)/Vtb +verilator+rand+reset+2 +DUMP_DIR=$(COV_DIR)/top-logs \
-	    +verilator+coverage+file+$(COV_DATA)/top-$$test.dat" TB_SEED_OPTION=+verilator+seed+ \
-	    TB_VECTORS=$(TB_VECTORS) TB_TIMEOUT=$(TB_TIMEOUT) \
-	    dv/tb/run_top.sh $(COV_DIR)/top-logs $$test > $(COV_DIR)/top-$$test.out 2>&1 \
-	    || unexpected=$$((unexpected + 1)); \
-	  grep -E '^(PASS|FAIL) ' $(COV_DIR)/top-$$test.out; \
-	  if grep -q "^PASS $$test " $(COV_DIR)/top-$$test.out; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); fi; \
+	  out=$(COV_DIR)/top/$$test.out; \
+	  grep -sE '^(PASS|FAIL) ' $$out; \
+	  if grep -qs "^PASS $$test " $$out; then passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	    grep -qs "(1 of the failures known)" $$out || unexpected=$$((unexpected + 1)); \
+	    [ -e $$out ] || echo "FAIL $$test: not run"; \
+	  fi; \
 	done; \
 	echo "coverage-top: $$passed passed, $$failed failed" | tee $(COV_DIR)/top.log; \
 	[ $$unexpected -eq 0 ]
@@ -64,8 +85,15 @@ coverage-top: tb-vectors
 # merges the data files and writes the report; a missing or unreadable
 # input fails the run
 coverage-report:
-	@ls $(COV_DATA)/*.dat >/dev/null 2>&1 || { echo "coverage: no data files in $(COV_DATA)"; exit 1; }
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)/*.dat
+	@find $(abspath $(BUILD)) -path $(COV_DIR) -prune -o -name '*.cov.dat' -newer $(COV_DIR)/units.start -print \
+	  | sort > $(COV_DIR)/unit-data.txt
+	@[ -s $(COV_DIR)/unit-data.txt ] || { echo "coverage: no unit bench data newer than $(COV_DIR)/units.start"; exit 1; }
+	@echo "coverage: $$(wc -l < $(COV_DIR)/unit-data.txt) unit bench data files, $(words $(COV_TOP_TESTS)) top-level tests"
+	@for test in $(COV_TOP_TESTS); do \
+	  [ -s $(COV_DIR)/top/$$test.dat ] || { echo "coverage: no data from top-level test $$test"; exit 1; }; \
+	done
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/unit-data.txt) \
+	  $(patsubst %,$(COV_DIR)/top/%.dat,$(COV_TOP_TESTS))
 	@rm -rf $(COV_DIR)/annotated
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	@$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat \

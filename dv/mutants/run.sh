@@ -4,27 +4,24 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
-work=${BUILD:-build}/mutants
+build=${BUILD:-build}
+work=$build/mutants
 mkdir -p "$work"
 units=" $* "
-killed=0
-survived=0
-broken=0
-listed=0
+jobs=${MUTANT_JOBS:-$(nproc)}
 
-while IFS=$'\t' read -r id unit file line class old new test; do
-  [ "$id" = id ] && continue
-  [[ "$id" == "#"* ]] && continue
-  [ -n "${*}" ] && [[ "$units" != *" $unit "* ]] && continue
-  copy="$work/$id"
+# one mutant in its own copy; the verdict goes to $work/$id.result
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy="$work/$id" current moved result fails verdict
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp -p --parents -t "$copy"
   # generated vectors keep their times, so the copy does not remake them
-  for vectors in decoder/vectors bch/vectors.txt; do
-    if [ -e "${BUILD:-build}/$vectors" ]; then
+  for vectors in decoder/vectors bch/vectors.txt bch/bm_vectors.txt; do
+    if [ -e "$build/$vectors" ]; then
       mkdir -p "$copy/build/$(dirname "$vectors")"
-      cp -rp "${BUILD:-build}/$vectors" "$copy/build/$vectors"
+      cp -rp "$build/$vectors" "$copy/build/$vectors"
     fi
   done
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
@@ -35,9 +32,9 @@ old = os.environ["OLD"]
 hits = [n + 1 for n, text in enumerate(open(sys.argv[1]).read().split("\n")) if text.strip() == old]
 print(hits[0] if len(hits) == 1 else "")' "$copy/$file")
     if [ -z "$moved" ]; then
-      echo "$id: line gone, not run"
-      broken=$((broken + 1))
-      continue
+      echo "broken $id: line gone, not run" >"$work/$id.result"
+      rm -rf "$copy"
+      return
     fi
     line=$moved
   fi
@@ -49,24 +46,50 @@ n = int(os.environ['LINE']) - 1
 lines[n] = lines[n].replace(os.environ['OLD'], os.environ['NEW'], 1)
 open(path, 'w').write('\n'.join(lines))
 PY
-  make --no-print-directory -C "$copy" BUILD=build "$test" >"$copy.log" 2>&1
+  # the test stops at its first failing run, which is enough for a kill
+  env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -C "$copy" BUILD=build SIM_STOP_FIRST=1 \
+    "$test" >"$copy.log" 2>&1
   result=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$copy.log" | tail -n 1)
   fails=$(sed -E 's/^([A-Za-z-]+: )?[0-9]+ passed, ([0-9]+) failed.*/\2/' <<<"$result")
   if [ -z "$result" ]; then
-    echo "$id $unit: no result (build error or crash), not a kill"
-    broken=$((broken + 1))
+    verdict="broken $id $unit: no result (build error or crash), not a kill"
   elif [ "$fails" -gt 0 ]; then
-    echo "$id $unit: killed by $test"
-    killed=$((killed + 1))
+    verdict="killed $id $unit: killed by $test"
   elif grep -qF -- "- \`\`mutant $id\`\`" doc/known_issues.rst; then
-    echo "$id $unit: survived $test (listed in the known issues)"
-    listed=$((listed + 1))
+    verdict="listed $id $unit: survived $test (listed in the known issues)"
   else
-    echo "$id $unit: SURVIVED $test"
-    survived=$((survived + 1))
+    verdict="survived $id $unit: SURVIVED $test"
   fi
+  echo "$verdict" >"$work/$id.result"
   rm -rf "$copy"
+}
+
+ids=()
+while IFS=$'\t' read -r id unit file line class old new test; do
+  [ "$id" = id ] && continue
+  [[ "$id" == "#"* ]] && continue
+  [ -n "${*}" ] && [[ "$units" != *" $unit "* ]] && continue
+  ids+=("$id")
+  rm -f "$work/$id.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
 done <"$table"
+wait
+
+killed=0
+survived=0
+broken=0
+listed=0
+for id in "${ids[@]}"; do
+  verdict=$(cat "$work/$id.result" 2>/dev/null || echo "broken $id: no verdict")
+  echo "${verdict#* }"
+  case "${verdict%% *}" in
+    killed) killed=$((killed + 1)) ;;
+    listed) listed=$((listed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    *) broken=$((broken + 1)) ;;
+  esac
+done
 
 echo "mutants: $killed killed, $((survived + listed)) survived ($listed listed), $broken not run"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]

@@ -27,6 +27,9 @@ BCH_RUNS := large:360:90:70:60 small:90:30:50:35 large_full:360:90:100:100
 
 .PHONY: test-bch lint-bch
 
+TEST_PREPARE += $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/bm_vectors.txt $(BCH_BUILD)/large/Vtb_bch \
+  $(BCH_BUILD)/small/Vtb_bch $(BCH_BUILD)/bm/Vtb_bch_bm
+
 # the unit alone in both builds, as the lint target sees it
 lint-bch:
 	$(BCH_VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM --top-module mgz_bch $(BCH_RTL)
@@ -69,7 +72,7 @@ test-bch: $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/large/Vtb_bch $(BCH_BUILD)/small
 	  hd=$$(echo $$run | cut -d: -f4); out=$$(echo $$run | cut -d: -f5); \
 	  log=$(BCH_BUILD)/$$name.log; \
 	  $(BCH_BUILD)/$$build/Vtb_bch +vectors=$(BCH_BUILD)/vectors.txt +seed=$(BCH_SEED) \
-	    +hd_ready_pct=$$hd +out_ready_pct=$$out +verilator+rand+reset+2 $(COV_RUN) \
+	    +hd_ready_pct=$$hd +out_ready_pct=$$out +verilator+rand+reset+2 $(call cov_file,$(BCH_BUILD)/$$name.cov.dat) \
 	    +verilator+seed+$(BCH_SEED) > $$log 2>&1; rc=$$?; \
 	  grep -E "^(ERROR|FAIL)|Assertion|%Error" $$log | sed "s/^FAIL /FAIL $$name-/" | head -40; \
 	  line=$$(grep -E "^[0-9]+ passed, [0-9]+ failed" $$log | tail -n 1); \

@@ -30,6 +30,8 @@ CELLIN_PARAMS_small := -GSTREAMS=2 -GSLOTS=3
 
 .PHONY: test-cellin lint-cellin
 
+TEST_PREPARE += $(CELLIN_BUILD)/large/Vtb_cellin $(CELLIN_BUILD)/small/Vtb_cellin
+
 $(CELLIN_BUILD)/%/Vtb_cellin: $(CELLIN_RTL) $(CELLIN_TB) $(CELLIN_DIR)/tb_cellin_tests.svh
 	@mkdir -p $(CELLIN_BUILD)/$*
 	verilator $(CELLIN_VFLAGS) $(COV_VFLAGS) $(CELLIN_PARAMS_$*) --Mdir $(CELLIN_BUILD)/$* $(CELLIN_RTL) $(CELLIN_TB) \
@@ -40,7 +42,7 @@ test-cellin:
 	@passed=0; failed=0; \
 	for cfg in large small; do \
 	  if $(MAKE) --no-print-directory $(CELLIN_BUILD)/$$cfg/Vtb_cellin; then \
-	    $(CELLIN_BUILD)/$$cfg/Vtb_cellin +seed=$(CELLIN_SEED) +verilator+rand+reset+2 $(COV_RUN) \
+	    $(CELLIN_BUILD)/$$cfg/Vtb_cellin +seed=$(CELLIN_SEED) +verilator+rand+reset+2 $(call cov_file,$(CELLIN_BUILD)/$$cfg/run.cov.dat) \
 	      +verilator+seed+$(CELLIN_SEED) >$(CELLIN_BUILD)/$$cfg/run.log 2>&1; \
 	    grep -E '^(PASS|FAIL)|^  ' $(CELLIN_BUILD)/$$cfg/run.log \
 	      | sed -E "s/^(PASS|FAIL) ([^ :]+)/\1 \2-$$cfg/"; \

@@ -33,6 +33,9 @@ DECODER_ISSUE := $(DECODER_PERF) +issue_limit=$(DECODER_ISSUE_LIMIT)
 
 .PHONY: test-decoder test-decoder-small test-decoder-hazard test-decoder-issue
 
+TEST_PREPARE += $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/hazard/count.txt $(DECODER_OUT)/issue/count.txt \
+  $(DECODER_OUT)/large/Vtb_decoder $(DECODER_OUT)/small/Vtb_decoder
+
 $(DECODER_OUT)/vectors/count.txt: $(DECODER_GEN)
 	python3 $(DECODER_DIR)/gen_vectors.py --set directed $(DECODER_OUT)/vectors
 
@@ -42,15 +45,20 @@ $(DECODER_OUT)/hazard/count.txt: $(DECODER_GEN)
 $(DECODER_OUT)/issue/count.txt: $(DECODER_GEN)
 	python3 $(DECODER_DIR)/gen_vectors.py --set issue $(DECODER_OUT)/issue
 
+# the throughput runs simulate 40 frames each, so the C++ is optimized,
+# unlike the other benches' coverage builds
+DECODER_CFLAGS ?= -O1
+DECODER_COV := --coverage-line --coverage-user -CFLAGS $(DECODER_CFLAGS)
+
 $(DECODER_OUT)/large/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) $(COV_VFLAGS) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
+	$(DECODER_VLT) $(DECODER_COV) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
 
 $(DECODER_OUT)/small/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) $(COV_VFLAGS) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
+	$(DECODER_VLT) $(DECODER_COV) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
 
 # $(1) build, $(2) vector set, $(3) log name, $(4) extra options
 define decoder_exec
-	$(DECODER_OUT)/$(1)/Vtb_decoder +verilator+rand+reset+2 $(COV_RUN) +verilator+seed+$(DECODER_SEED) \
+	$(DECODER_OUT)/$(1)/Vtb_decoder +verilator+rand+reset+2 $(call cov_file,$(DECODER_OUT)/$(3).cov.dat) +verilator+seed+$(DECODER_SEED) \
 	  +seed=$(DECODER_SEED) +vectors=$(DECODER_OUT)/$(2) $(4) >$(DECODER_OUT)/$(3).log 2>&1; \
 	  echo "run $(3) exit $$?" >>$(DECODER_OUT)/$(3).log
 

@@ -69,6 +69,8 @@ INPATH_KNOWN_RUNS := \
 
 .PHONY: test-inpath lint-inpath
 
+TEST_PREPARE += $(INPATH_OUT)/obj/Vtb_inpath
+
 $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpath.sv
 	mkdir -p $(INPATH_OUT)
 	verilator $(INPATH_VFLAGS) $(COV_VFLAGS) --Mdir $(INPATH_OUT)/obj $(INPATH_RTL) $(INPATH_CHK) \
@@ -82,7 +84,7 @@ test-inpath: $(INPATH_OUT)/obj/Vtb_inpath
 	  name=$$scenario-$$seed; dir=$(INPATH_OUT)/$$name; \
 	  if ! python3 $(INPATH_DIR)/inpath_ref.py $$scenario $$dir --seed $$seed > $$dir.log 2>&1 \
 	    || ! $(INPATH_OUT)/obj/Vtb_inpath +vectors=$$dir +seed=$$seed $${args//+/ +} \
-	      +verilator+seed+$$seed +verilator+rand+reset+2 $(COV_RUN) >> $$dir.log 2>&1 \
+	      +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$$dir.cov.dat) >> $$dir.log 2>&1 \
 	    || ! grep -q '^RESULT PASS' $$dir.log; then \
 	    failed=$$((failed + 1)); echo "FAIL $$name (see $$dir.log)"; grep -m 5 'ERROR\|Error\|error' $$dir.log; \
 	  else \

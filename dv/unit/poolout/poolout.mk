@@ -20,10 +20,12 @@ POOLOUT_TB := rtl/pool/mgz_pool_chk.sv rtl/out/mgz_out_chk.sv dv/formal/pool/mgz
 POOLOUT_INC := $(wildcard $(POOLOUT_DIR)/*.svh)
 
 # bench style warnings are not design lint findings; the design is linted by make lint
-POOLOUT_VFLAGS := --binary -j 4 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+POOLOUT_VFLAGS := --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --timescale 1ns/1ps -I$(POOLOUT_DIR) --top-module tb_poolout
 
 .PHONY: test-poolout test-poolout-large test-poolout-small
+
+TEST_PREPARE += $(POOLOUT_BUILD)/large/Vtb_poolout $(POOLOUT_BUILD)/small/Vtb_poolout
 
 $(POOLOUT_BUILD)/%/Vtb_poolout: $(POOLOUT_RTL) $(POOLOUT_TB) $(POOLOUT_INC)
 	mkdir -p $(POOLOUT_BUILD)/$*
@@ -33,7 +35,7 @@ $(POOLOUT_BUILD)/%/Vtb_poolout: $(POOLOUT_RTL) $(POOLOUT_TB) $(POOLOUT_INC)
 	  > $(POOLOUT_BUILD)/$*.verilate.log 2>&1 || (cat $(POOLOUT_BUILD)/$*.verilate.log; exit 1)
 
 test-poolout-large test-poolout-small: test-poolout-%: $(POOLOUT_BUILD)/%/Vtb_poolout
-	set -o pipefail; $< +seed=$(POOLOUT_SEED) +frames=$(POOLOUT_FRAMES) +verilator+rand+reset+2 $(COV_RUN) \
+	set -o pipefail; $< +seed=$(POOLOUT_SEED) +frames=$(POOLOUT_FRAMES) +verilator+rand+reset+2 $(call cov_file,$(POOLOUT_BUILD)/$*.cov.dat) \
 	  +verilator+seed+$(POOLOUT_SEED) | tee $(POOLOUT_BUILD)/$*.log
 
 # both builds; prints one closing line over both

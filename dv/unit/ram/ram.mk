@@ -14,6 +14,8 @@ RAM_VFLAGS := --binary --build-jobs 2 --timing --assert --x-initial unique --x-a
 
 .PHONY: test-ram
 
+TEST_PREPARE += $(RAM_BUILD)/Vtb_ram
+
 $(RAM_BUILD)/Vtb_ram: $(RAM_RTL) $(RAM_TB)
 	@mkdir -p $(RAM_BUILD)
 	$(VERILATOR) $(RAM_VFLAGS) $(COV_VFLAGS) -Mdir $(RAM_BUILD) $(RAM_RTL) $(RAM_TB) >$(RAM_BUILD)/build.log 2>&1 \
@@ -22,7 +24,7 @@ $(RAM_BUILD)/Vtb_ram: $(RAM_RTL) $(RAM_TB)
 # a build error or a run without its closing line counts as a failure
 test-ram:
 	@if $(MAKE) --no-print-directory $(RAM_BUILD)/Vtb_ram; then \
-	  $(RAM_BUILD)/Vtb_ram +verilator+seed+$(RAM_SEED) +verilator+rand+reset+2 $(COV_RUN) \
+	  $(RAM_BUILD)/Vtb_ram +verilator+seed+$(RAM_SEED) +verilator+rand+reset+2 $(call cov_file,$(RAM_BUILD)/run.cov.dat) \
 	    >$(RAM_BUILD)/run.log 2>&1; \
 	  grep -E '^(PASS|FAIL)|^  ' $(RAM_BUILD)/run.log; \
 	  line=$$(grep -E '^ram: [0-9]+ passed, [0-9]+ failed' $(RAM_BUILD)/run.log | tail -n 1); \

@@ -7,12 +7,14 @@ REGS_RTL := rtl/common/mgz_pkg.sv rtl/common/mgz_ram_pkg.sv rtl/regs/mgz_regs_pk
 	rtl/regs/mgz_regs_chk.sv
 REGS_TB := dv/unit/regs/tb_regs.sv
 REGS_SEED ?= 7
-REGS_VFLAGS := --binary --build-jobs 0 --timing --assert --x-initial unique --x-assign unique \
+REGS_VFLAGS := --binary --build-jobs 2 --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_regs
 REGS_PARAMS_large :=
 REGS_PARAMS_small := -GSTREAMS=2 -GSLOTS=3 -GLANES=90 -GCHIEN_PAR=30
 
 .PHONY: test-regs
+
+TEST_PREPARE += $(REGS_BUILD)/large/Vtb_regs $(REGS_BUILD)/small/Vtb_regs
 
 $(REGS_BUILD)/%/Vtb_regs: $(REGS_RTL) $(REGS_TB)
 	@mkdir -p $(REGS_BUILD)/$*
@@ -25,7 +27,7 @@ test-regs:
 	@passed=0; failed=0; \
 	for cfg in large small; do \
 	  if $(MAKE) --no-print-directory $(REGS_BUILD)/$$cfg/Vtb_regs; then \
-	    $(REGS_BUILD)/$$cfg/Vtb_regs +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 $(COV_RUN) \
+	    $(REGS_BUILD)/$$cfg/Vtb_regs +verilator+seed+$(REGS_SEED) +verilator+rand+reset+2 $(call cov_file,$(REGS_BUILD)/$$cfg/run.cov.dat) \
 	      >$(REGS_BUILD)/$$cfg/run.log 2>&1; \
 	    grep -E '^(PASS|FAIL)|^  ' $(REGS_BUILD)/$$cfg/run.log \
 	      | sed -E "s/^(PASS|FAIL) ([^ :]+)/\1 \2-$$cfg/"; \
