@@ -19,9 +19,9 @@ run_one() {
   git ls-files -z | xargs -0 cp -p --parents -t "$copy"
   # generated vectors keep their times, so the copy does not remake them
   for vectors in decoder/vectors bch/vectors.txt bch/bm_vectors.txt; do
-    if [ -e "$build/$vectors" ]; then
+    if [ -e "$work/vectors/$vectors" ]; then
       mkdir -p "$copy/build/$(dirname "$vectors")"
-      cp -rp "$build/$vectors" "$copy/build/$vectors"
+      cp -rp "$work/vectors/$vectors" "$copy/build/$vectors"
     fi
   done
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
@@ -63,6 +63,13 @@ PY
   echo "$verdict" >"$work/$id.result"
   rm -rf "$copy"
 }
+
+# the vector sets of the decoder and BCH tests, made once for every copy in a
+# folder of their own, because make test may be writing its own set meanwhile
+env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -j 2 BUILD="$work/vectors" \
+  "$work/vectors/decoder/vectors/count.txt" "$work/vectors/bch/vectors.txt" \
+  "$work/vectors/bch/bm_vectors.txt" >"$work/vectors.log" 2>&1 ||
+  echo "vector generation failed, see $work/vectors.log"
 
 ids=()
 while IFS=$'\t' read -r id unit file line class old new test; do

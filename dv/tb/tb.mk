@@ -39,7 +39,7 @@ TB_VERILATOR_FLAGS = --binary --timing --assert --no-sched-zero-delay \
 	--x-initial unique --x-assign unique --timescale 1ps/1ps \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb -j 0
 
-TEST_PREPARE += $(MODEL_VECTOR_STAMP)
+TEST_PREPARE += tb-vectors
 
 .PHONY: lint-tb tb-build tb-vectors test-top test-top-verilator test-top-large test-top-sim $(addprefix test-top-,$(TOP_TESTS))
 
@@ -56,9 +56,11 @@ $(TB_DIR)/verilator-%/Vtb: $(TB_SOURCES) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
 tb-build:
 	-@$(MAKE) --no-print-directory $(TB_OBJ)/Vtb
 
+# steps that run side by side take the lock in turn, so the vectors are
+# made once
 tb-vectors:
 	@mkdir -p $(TB_DIR)
-	-@$(MAKE) --no-print-directory $(MODEL_VECTOR_STAMP) > $(TB_DIR)/vectors.log 2>&1 || \
+	-@flock $(TB_DIR)/vectors.lock $(MAKE) --no-print-directory $(MODEL_VECTOR_STAMP) > $(TB_DIR)/vectors.log 2>&1 || \
 	  echo "vector generation failed, see $(TB_DIR)/vectors.log"
 
 # Verilator's run and the project simulator's run of the same sources;

@@ -52,15 +52,18 @@ $(BCH_BUILD)/bm_vectors.txt: dv/unit/bch/bm_vectors.py
 	mv $@.tmp $@
 
 $(BCH_BUILD)/bm/Vtb_bch_bm: $(BCH_BM_RTL) $(BCH_BM_TB)
+	@mkdir -p $(BCH_BUILD)
 	$(BCH_VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique \
 	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_bch_bm -j 2 --Mdir $(BCH_BUILD)/bm \
 	  $(BCH_BM_RTL) $(BCH_BM_TB) > $(BCH_BUILD)/bm.build.log
 
 $(BCH_BUILD)/large/Vtb_bch: $(BCH_RTL) $(BCH_TB)
+	@mkdir -p $(BCH_BUILD)
 	$(BCH_VERILATOR) $(BCH_SIM_FLAGS) $(COV_VFLAGS) -GLANES=360 -GCHIEN_PAR=90 --Mdir $(BCH_BUILD)/large \
 	  $(BCH_RTL) $(BCH_TB) > $(BCH_BUILD)/large.build.log
 
 $(BCH_BUILD)/small/Vtb_bch: $(BCH_RTL) $(BCH_TB)
+	@mkdir -p $(BCH_BUILD)
 	$(BCH_VERILATOR) $(BCH_SIM_FLAGS) $(COV_VFLAGS) -GLANES=90 -GCHIEN_PAR=30 -GSLOTS=3 --Mdir $(BCH_BUILD)/small \
 	  $(BCH_RTL) $(BCH_TB) > $(BCH_BUILD)/small.build.log
 
