@@ -44,8 +44,9 @@ make test-verilator  # one frame test on a Verilator build of the small top
 `make test` is the test command. It ends with one line `N passed, N failed`.
 Tests that fail and are listed in `doc/known_issues.rst` do not fail the run.
 CI runs `.ci/run`, which installs the Python packages (NumPy, galois 0.4.11,
-pytest) and runs lint, test, elab, the mutants, the proofs and the Verilator
-frame test. `make coverage` runs outside CI (see `doc/verification.rst`).
+pytest) and runs lint, test, elab, the mutants, the proofs, the Verilator
+frame test and coverage side by side on every core. Its steps and times are
+given in `doc/verification.rst`.
 
 ## Features
 
