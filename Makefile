@@ -44,5 +44,7 @@ mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh $(MUTANTS_EQUIVALENT)
 
 # the builds and vector sets the suites share, made before the suites run
-.PHONY: test-prepare
+.PHONY: test-prepare test-vectors
 test-prepare: $(TEST_PREPARE)
+
+test-vectors: $(TEST_VECTORS)

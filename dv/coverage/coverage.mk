@@ -64,9 +64,11 @@ $(COV_DIR)/top/%.out: $(COV_TB)/Vtb $(MODEL_VECTOR_STAMP)
 	  dv/tb/run_top.sh $(COV_DIR)/top-logs $* > $@.tmp 2>&1
 	@mv $@.tmp $@
 
-# a build error leaves every test to fail by itself
-coverage-top: tb-vectors
+# a build error leaves every test to fail by itself; the build starts before
+# the vectors are made, which another step may be doing
+coverage-top:
 	-@$(MAKE) --no-print-directory $(COV_TB)/Vtb
+	@$(MAKE) --no-print-directory tb-vectors
 	-@$(MAKE) --no-print-directory -j $(COV_TOP_JOBS) $(patsubst %,$(COV_DIR)/top/%.out,$(COV_TOP_TESTS))
 	@passed=0; failed=0; unexpected=0; \
 	for test in $(COV_TOP_TESTS); do \

@@ -19,9 +19,9 @@ run_one() {
   git ls-files -z | xargs -0 cp -p --parents -t "$copy"
   # generated vectors keep their times, so the copy does not remake them
   for vectors in decoder/vectors bch/vectors.txt bch/bm_vectors.txt; do
-    if [ -e "$work/vectors/$vectors" ]; then
+    if [ -e "$build/$vectors" ]; then
       mkdir -p "$copy/build/$(dirname "$vectors")"
-      cp -rp "$work/vectors/$vectors" "$copy/build/$vectors"
+      cp -rp "$build/$vectors" "$copy/build/$vectors"
     fi
   done
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
@@ -64,11 +64,10 @@ PY
   rm -rf "$copy"
 }
 
-# the vector sets of the decoder and BCH tests, made once for every copy in a
-# folder of their own, because make test may be writing its own set meanwhile
-env -u MAKEFLAGS -u MAKELEVEL make --no-print-directory -j 2 BUILD="$work/vectors" \
-  "$work/vectors/decoder/vectors/count.txt" "$work/vectors/bch/vectors.txt" \
-  "$work/vectors/bch/bm_vectors.txt" >"$work/vectors.log" 2>&1 ||
+# the vector sets are made once, before any copy, because the BCH set alone
+# takes gigabytes to make; a step that runs beside this one must not be making
+# them at the same time
+make --no-print-directory test-vectors >"$work/vectors.log" 2>&1 ||
   echo "vector generation failed, see $work/vectors.log"
 
 ids=()

@@ -39,6 +39,7 @@ TB_VERILATOR_FLAGS = --binary --timing --assert --no-sched-zero-delay \
 	--x-initial unique --x-assign unique --timescale 1ps/1ps \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb -j 0
 
+TEST_VECTORS += tb-vectors
 TEST_PREPARE += tb-vectors
 
 .PHONY: lint-tb tb-build tb-vectors test-top test-top-verilator test-top-large test-top-sim $(addprefix test-top-,$(TOP_TESTS))

@@ -27,6 +27,7 @@ BCH_RUNS := large:360:90:70:60 small:90:30:50:35 large_full:360:90:100:100
 
 .PHONY: test-bch lint-bch
 
+TEST_VECTORS += $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/bm_vectors.txt
 TEST_PREPARE += $(BCH_BUILD)/vectors.txt $(BCH_BUILD)/bm_vectors.txt $(BCH_BUILD)/large/Vtb_bch \
   $(BCH_BUILD)/small/Vtb_bch $(BCH_BUILD)/bm/Vtb_bch_bm
 

@@ -33,6 +33,7 @@ DECODER_ISSUE := $(DECODER_PERF) +issue_limit=$(DECODER_ISSUE_LIMIT)
 
 .PHONY: test-decoder test-decoder-small test-decoder-hazard test-decoder-issue
 
+TEST_VECTORS += $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/hazard/count.txt $(DECODER_OUT)/issue/count.txt
 TEST_PREPARE += $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/hazard/count.txt $(DECODER_OUT)/issue/count.txt \
   $(DECODER_OUT)/large/Vtb_decoder $(DECODER_OUT)/small/Vtb_decoder
 
