@@ -38,10 +38,16 @@ lint-bch:
 	$(BCH_SLANG) --quiet --top mgz_bch $(BCH_RTL)
 	$(BCH_SLANG) --quiet --top mgz_bch -GLANES=90 -GCHIEN_PAR=30 -GSLOTS=3 $(BCH_RTL)
 
+# made under a lock, and only if still out of date once the lock is held, so
+# that steps running side by side make it once; it takes gigabytes of memory
 $(BCH_BUILD)/vectors.txt: dv/unit/bch/bch_vectors.py
-	@mkdir -p $(BCH_BUILD)
+ifeq ($(VECTOR_LOCKED),1)
 	$(BCH_PYTHON) dv/unit/bch/bch_vectors.py --seed $(BCH_SEED) --out $@.tmp > $(BCH_BUILD)/vectors.log
 	mv $@.tmp $@
+else
+	@mkdir -p $(BCH_BUILD)
+	flock $(BCH_BUILD)/vectors.lock $(MAKE) --no-print-directory VECTOR_LOCKED=1 $@
+endif
 
 # syndrome sets drawn directly, so that Berlekamp-Massey also ends with L above t
 BCH_BM_RTL := rtl/common/mgz_pkg.sv rtl/bch/mgz_bch_gf_pkg.sv rtl/bch/mgz_bch_bm.sv

@@ -33,18 +33,35 @@ DECODER_ISSUE := $(DECODER_PERF) +issue_limit=$(DECODER_ISSUE_LIMIT)
 
 .PHONY: test-decoder test-decoder-small test-decoder-hazard test-decoder-issue
 
+# each vector set is made under a lock, as the BCH set is
+
 TEST_VECTORS += $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/hazard/count.txt $(DECODER_OUT)/issue/count.txt
 TEST_PREPARE += $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/hazard/count.txt $(DECODER_OUT)/issue/count.txt \
   $(DECODER_OUT)/large/Vtb_decoder $(DECODER_OUT)/small/Vtb_decoder
 
 $(DECODER_OUT)/vectors/count.txt: $(DECODER_GEN)
+ifeq ($(VECTOR_LOCKED),1)
 	python3 $(DECODER_DIR)/gen_vectors.py --set directed $(DECODER_OUT)/vectors
+else
+	@mkdir -p $(DECODER_OUT)
+	flock $(DECODER_OUT)/vectors.lock $(MAKE) --no-print-directory VECTOR_LOCKED=1 $@
+endif
 
 $(DECODER_OUT)/hazard/count.txt: $(DECODER_GEN)
+ifeq ($(VECTOR_LOCKED),1)
 	python3 $(DECODER_DIR)/gen_vectors.py --set hazard $(DECODER_OUT)/hazard
+else
+	@mkdir -p $(DECODER_OUT)
+	flock $(DECODER_OUT)/hazard.lock $(MAKE) --no-print-directory VECTOR_LOCKED=1 $@
+endif
 
 $(DECODER_OUT)/issue/count.txt: $(DECODER_GEN)
+ifeq ($(VECTOR_LOCKED),1)
 	python3 $(DECODER_DIR)/gen_vectors.py --set issue $(DECODER_OUT)/issue
+else
+	@mkdir -p $(DECODER_OUT)
+	flock $(DECODER_OUT)/issue.lock $(MAKE) --no-print-directory VECTOR_LOCKED=1 $@
+endif
 
 # the throughput runs simulate 40 frames each, so the C++ is optimized,
 # unlike the other benches' coverage builds
