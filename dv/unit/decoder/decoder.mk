@@ -63,10 +63,11 @@ else
 	flock $(DECODER_OUT)/issue.lock $(MAKE) --no-print-directory VECTOR_LOCKED=1 $@
 endif
 
-# the throughput runs simulate 40 frames each, so the C++ is optimized,
-# unlike the other benches' coverage builds
-DECODER_CFLAGS ?= -O1
-DECODER_COV := --coverage-line --coverage-user -CFLAGS $(DECODER_CFLAGS)
+# the throughput runs simulate 40 frames each, so the decoder keeps
+# Verilator's own optimization, unlike the other benches' coverage builds;
+# a -CFLAGS level would also reach the large initialization files, which
+# Verilator compiles without optimization, and took minutes a file at -O1
+DECODER_COV := --coverage-line --coverage-user
 
 $(DECODER_OUT)/large/Vtb_decoder: $(DECODER_SRC)
 	$(DECODER_VLT) $(DECODER_COV) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
