@@ -124,6 +124,15 @@ These do not fail a test today.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
+- The BCH bench's vector set (``dv/unit/bch/bch_vectors.py``) peaks at about
+  17 GB of memory while galois builds the codes of the 65,535-bit field.
+  ``.ci/run`` makes the vector sets alone before its steps start, and on the
+  shared machine the out-of-memory killer still stopped the script twice when
+  other work held the memory.
+- A unit run in the simulator that ends without its closing line counts as a
+  failure in ``make sim-<unit>``, so a mutant whose copy does not compile in
+  the simulator would count as killed. The mutant runs do not check
+  separately that each copy compiled.
 
 Missed targets
 --------------
@@ -142,19 +151,31 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
+- CI time: ``.ci/run`` now runs its steps side by side and includes ``make
+  coverage``, but it has not been timed to completion on two cores. The one
+  timed run on two loaded cores was stopped after 32 minutes in ``make
+  test``, whose decoder builds then compiled at ``-O1`` (since changed), so
+  the 80-minute limit and the 30-minute aim are not shown. The previous CI,
+  without coverage, took 77.6 minutes there.
 - Coverage: 89.3% of lines and 89.4% of branches against 90% (``make
   coverage``), from the RAM bench, the register bench in the large build and
   ``mem_qpsk``, ``sat_qpsk`` and ``both_lanes`` on the small top, on the RTL
   before the last merge. The other unit benches' coverage builds did not
-  finish on the shared machine, so the run is incomplete.
+  finish on the shared machine, so the run is incomplete. ``make coverage``
+  now reuses the coverage builds of ``make test`` and runs a larger
+  top-level set, but it has not been run to completion.
 
   - ``coverage lines``
   - ``coverage branches``
 
-- Cover points not hit by that run (``make coverage``). The record, error,
-  reset and interrupt cases are reached by top-level tests that the coverage
-  run does not include, and the pool cases by the pool bench, whose coverage
-  build did not finish:
+- Cover points not hit by that run (``make coverage``). The top-level set of
+  ``make coverage`` now holds tests that reach the record, error, reset and
+  interrupt cases (from their records and responses in the simulator), and
+  the pool bench, which may reach the pool cases, is now part of the run, but
+  none of this is confirmed by a finished coverage run. No top-level test
+  makes a frame with a wrong cell count or an invalid code, so
+  ``cp_error.cell_count`` and ``cp_error.code_invalid`` stay unreached at the
+  top level; the cell input bench checks both codes.
 
   - ``coverage cp_bypass.bypass``
   - ``coverage cp_stop.budget``
@@ -201,11 +222,8 @@ Missed targets
 Features not built yet
 ----------------------
 
-- ``make coverage`` and ``make pnr`` are not part of CI. ``make coverage``
-  needs coverage builds of every unit bench and of the small top on top of
-  CI's own builds, which does not fit the CI time on a 2-core machine.
-  ``make pnr``, the equivalence check of routed netlists and the gate-level
-  test have not been run.
+- ``make pnr`` is not part of CI. ``make pnr``, the equivalence check of
+  routed netlists and the gate-level test have not been run.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,

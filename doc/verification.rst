@@ -45,42 +45,59 @@ test stays in the suite and is named in :doc:`known_issues`. ``make
 mutants`` applies the deliberate test bugs of ``dv/mutants/mutants.tsv`` one
 at a time to a copy of the tree and runs the test named for each.
 
-CI runs ``.ci/run``, which installs make and the Python packages, checks that
-every tool it calls is present, and runs ``make lint``, ``make test``, ``make
-elab``, ``make mutants``, ``make formal`` and ``make test-verilator``. The
-last one builds the small build of the top-level testbench under Verilator
-(the coverage build, with its C++ compiled without optimization) and runs
-``mem_qpsk`` on it, so the testbench keeps building and running in Verilator
-as well as in the project's simulator. ``make coverage`` is run outside CI
-(see :doc:`known_issues`).
+CI runs ``.ci/run``. It installs make and the Python packages, checks that
+every tool it calls is present, and runs ``make lint``, ``make test``,
+``make elab``, ``make mutants``, ``make mutants-equiv``, ``make formal``,
+``make test-verilator`` and ``make coverage``. The steps run side by side,
+each with its log in ``build/ci``. ``make coverage`` starts when ``make
+test`` and ``make test-verilator`` have finished, because it reuses their
+builds. The run fails when any step fails, and it ends with each step's exit
+code, wall time and CPU time.
 
-The times below were taken on a shared 8-core machine whose load average
-stayed between 40 and 75, so each job had a fraction of a core. The CPU time
-is the better guide, and the estimate for an idle 2-core machine divides it by
-the parallelism the job can use.
+Within the steps the work is spread over the cores that ``nproc`` reports.
+``make test`` makes the builds and vector sets that its suites share with
+``make -j`` first, then runs the suites side by side (``TEST_JOBS``). The
+top-level tests run ``TB_JOBS`` at a time, one simulator thread each, and
+``make mutants`` runs ``MUTANT_JOBS`` mutants at a time, each test stopping
+at its first failing run. Every unit bench is built once under Verilator,
+with coverage and its C++ at ``-O0`` (the decoder, whose throughput runs
+are long, keeps Verilator's default optimization), and the same build serves
+``make test`` and ``make coverage``. ``make test-verilator`` builds the small top under
+Verilator with coverage and its C++ at ``-O0``, and runs ``mem_qpsk`` on it,
+so the testbench keeps building and running in Verilator as well as in the
+project's simulator. ``make coverage`` reuses that build and that run.
 
-=============================  =========  ==========  ================  =====
-step                           wall time  CPU time    2-core estimate   CI
-=============================  =========  ==========  ================  =====
-``make lint-tb``               17 min     3.2 min     3 min             no
-top-level tests of the small   20 min     6.1 min     6 min             yes
-build in the simulator (part
-of ``make test``)
-``make formal``, pool proofs   40 min     6 min       6 min             yes
-``make formal`` as a whole     22 min     9.1 min     9 min             yes
-Verilator coverage build of    22 min     6.6 min     4 min             yes
-the small top
-``mem_qpsk`` on that build     25 min     4.2 min     4 min             yes
-``sat_qpsk`` and               7 min      4.5 min     5 min             no
-``both_lanes`` on that build
-=============================  =========  ==========  ================  =====
+One run of ``.ci/run`` was timed on a clean clone, with an empty ``HOME``
+and ``CI=true``, confined to two cores (``taskset -c 0,1``) of the shared
+8-core machine while other work kept every core busy (load average 15 to 45)
+and held most of the memory. Each step had well under its share of the two
+cores, so the CPU time is the better guide. The vector sets were made first,
+alone, in 194 s. That run built the decoder bench with its C++ at ``-O1``,
+which also optimized Verilator's large initialization files, and one such
+file alone took over 11 CPU minutes. ``make test`` was still building after
+32 minutes, and the run was stopped there. The decoder now keeps Verilator's
+default optimization, and the whole of ``.ci/run`` has not been timed since,
+so its total on two cores and the coverage figures of the current set are
+not measured (see :doc:`known_issues`).
 
-``make lint``, ``make test`` as a whole, ``make elab``, ``make mutants``,
-``make mutants-equiv`` and the unit-bench part of ``make coverage`` were not
-timed here. Before the top-level tests of the large build joined ``make
-test``, lint, test, elab and the mutants took about 25 minutes on 8 cores.
-The steps timed here add about 20 minutes to CI on two cores. Whether the
-whole of ``.ci/run`` stays within 120 minutes on two cores was not measured.
+==================  ===========  ==========  ===========================
+step                wall time    CPU time    previous CI, wall and CPU
+==================  ===========  ==========  ===========================
+``lint``            380 s        89 s        68 s, 68 s
+``elab``            29 s         5 s         5 s, 4 s
+``mutants``         298 s        186 s       620 s, 524 s
+``mutants-equiv``   1,168 s      369 s       74 s, 60 s
+``formal``          1,084 s      335 s       353 s, 299 s
+``test-verilator``  1,364 s      699 s       927 s, 771 s
+``test``            not finished             2,609 s, 2,895 s
+``coverage``        not started              not in CI
+==================  ===========  ==========  ===========================
+
+The previous ``.ci/run`` ran its steps one after another and took 77.6
+minutes (77 CPU minutes) when timed the same way on two other cores of the
+same machine. The equivalence proof of M07 and the pool proofs took three to
+four times their CPU time in wall time, because they shared the two cores
+with the other steps.
 
 Mutants
 -------
@@ -138,11 +155,18 @@ cover point              case
 Coverage
 --------
 
-``make coverage`` builds every unit bench and the small build of the
-top-level testbench under Verilator with line, branch and user coverage,
-runs the unit benches and the top-level tests ``mem_qpsk``, ``sat_qpsk`` and
-``both_lanes``, merges the data with ``verilator_coverage`` and writes
-``build/coverage/report.txt``. The report gives the lines and branches hit in
+``make coverage`` runs the unit benches again on their coverage builds
+from ``make test`` and the top-level tests below on the Verilator build of
+the small top from ``make test-verilator``, merges the data with
+``verilator_coverage`` and writes ``build/coverage/report.txt``. The unit
+benches cannot reach the record, error, reset and interrupt cover points, so
+the top-level set is the shortest one that reaches each of them once, judged
+by the records and responses of each test: ``mem_qpsk``, ``bypass``,
+``error_irq``, ``modes_budget``, ``stats``, ``axi_errors``,
+``out_backpressure``, ``regs_access``, ``reset_core_traffic`` and
+``reset_sat_traffic``. A top-level test's data and verdict are kept until
+the build or the vectors change, so the ``mem_qpsk`` run of ``make
+test-verilator`` serves both targets. The report gives the lines and branches hit in
 each RTL folder and in total against the target of 90%, every exclusion with
 its reason, every cover point of the table above with its count, and the
 result of each run. Points in the testbench are not counted. Exclusions and
@@ -155,7 +179,8 @@ before the bit deinterleaver, cell input, decoder and RAM-wrapper changes
 merged last. Only the RAM bench, the register bench in the large build and
 the three top-level tests finished in it (``make coverage``, stopped after the
 register bench, and ``make coverage-top``). They are below the target and
-listed in :doc:`known_issues`.
+listed in :doc:`known_issues`. ``make coverage`` with the current builds and
+top-level set has not been run to completion.
 
 ========  ==============  ==============
 folder    lines           branches
