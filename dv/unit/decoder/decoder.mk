@@ -33,12 +33,11 @@ DECODER_ISSUE := $(DECODER_PERF) +issue_limit=$(DECODER_ISSUE_LIMIT)
 
 .PHONY: test-decoder test-decoder-small test-decoder-hazard test-decoder-issue
 
-# each vector set is made under a lock, as the BCH set is
-
 TEST_VECTORS += $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/hazard/count.txt $(DECODER_OUT)/issue/count.txt
 TEST_PREPARE += $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/hazard/count.txt $(DECODER_OUT)/issue/count.txt \
   $(DECODER_OUT)/large/Vtb_decoder $(DECODER_OUT)/small/Vtb_decoder
 
+# each vector set is made under a lock, as the BCH set is
 $(DECODER_OUT)/vectors/count.txt: $(DECODER_GEN)
 ifeq ($(VECTOR_LOCKED),1)
 	python3 $(DECODER_DIR)/gen_vectors.py --set directed $(DECODER_OUT)/vectors
