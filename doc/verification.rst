@@ -93,6 +93,12 @@ step                wall time    CPU time    previous CI, wall and CPU
 ``coverage``        not started              not in CI
 ==================  ===========  ==========  ===========================
 
+A second run, of the tree with the decoder at Verilator's default
+optimization and timed the same way, had not finished ``make test`` when this
+was written. Its vector sets took 135 s, ``lint`` 325 s (81 s CPU), ``elab``
+21 s (5 s), ``mutants`` 284 s (183 s), ``mutants-equiv`` 248 s (53 s) and
+``formal`` 731 s (256 s).
+
 The previous ``.ci/run`` ran its steps one after another and took 77.6
 minutes (77 CPU minutes) when timed the same way on two other cores of the
 same machine. The equivalence proof of M07 and the pool proofs took three to
