@@ -162,6 +162,10 @@ These do not fail a test today.
   of the entry being written returns the old word. The wrapper now returns
   the new word, which is the word that the merge forwards from its own
   register, so the result is the same.
+- A unit run in the simulator that ends without its closing line counts as a
+  failure in ``make sim-<unit>``, so a mutant whose copy does not compile in
+  the simulator would count as killed. The mutant runs do not check
+  separately that each copy compiled.
 
 Missed targets
 --------------
@@ -186,19 +190,31 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
+- CI time: ``.ci/run`` now runs its steps side by side and includes ``make
+  coverage``, but it has not been timed to completion on two cores. The one
+  timed run on two loaded cores was stopped after 32 minutes in ``make
+  test``, whose decoder builds then compiled at ``-O1`` (since changed), so
+  the 80-minute limit and the 30-minute aim are not shown. The previous CI,
+  without coverage, took 77.6 minutes there.
 - Coverage: 89.3% of lines and 89.4% of branches against 90% (``make
   coverage``), from the RAM bench, the register bench in the large build and
   ``mem_qpsk``, ``sat_qpsk`` and ``both_lanes`` on the small top, on the RTL
   before the last merge. The other unit benches' coverage builds did not
-  finish on the shared machine, so the run is incomplete.
+  finish on the shared machine, so the run is incomplete. ``make coverage``
+  now reuses the coverage builds of ``make test`` and runs a larger
+  top-level set, but it has not been run to completion.
 
   - ``coverage lines``
   - ``coverage branches``
 
-- Cover points not hit by that run (``make coverage``). The record, error,
-  reset and interrupt cases are reached by top-level tests that the coverage
-  run does not include, and the pool cases by the pool bench, whose coverage
-  build did not finish:
+- Cover points not hit by that run (``make coverage``). The top-level set of
+  ``make coverage`` now holds tests that reach the record, error, reset and
+  interrupt cases (from their records and responses in the simulator), and
+  the pool bench, which may reach the pool cases, is now part of the run, but
+  none of this is confirmed by a finished coverage run. No top-level test
+  makes a frame with a wrong cell count or an invalid code, so
+  ``cp_error.cell_count`` and ``cp_error.code_invalid`` stay unreached at the
+  top level; the cell input bench checks both codes.
 
   - ``coverage cp_bypass.bypass``
   - ``coverage cp_stop.budget``
@@ -317,10 +333,8 @@ flow's global-route report, worst over both corners.
 Features not built yet
 ----------------------
 
-- ``make coverage`` and ``make pnr`` are not part of CI. ``make coverage``
-  needs coverage builds of every unit bench and of the small top on top of
-  CI's own builds, which does not fit the CI time on a 2-core machine.
-  ``make pnr`` runs a unit in 2 to 30 minutes on three cores.
+- ``make pnr`` is not part of CI. It runs a unit in 2 to 30 minutes on three
+  cores.
 - The gate-level runs (``make gate-reset``, ``make gate-sim``) are not part
   of CI and were run on the small build's synthesized netlist only, not on a
   routed one and not on the large build. Both pass. The netlist was not
