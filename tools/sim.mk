@@ -23,10 +23,16 @@ define sim_run
 endef
 
 # adds up the closing lines of the runs; a run without one, or one that
-# exits non-zero, counts as a failure
+# exits non-zero, counts as a failure. A run that did not build gives no
+# closing line at all, so a mutant that does not build is never counted as
+# caught.
+SIM_BUILD_ERROR := ^[^ :]+:[0-9]+: error:
 define sim_total
 	@passed=0; failed=0; \
 	for log in $(addprefix $(SIM_BUILD)/,$(addsuffix .log,$(2))); do \
+	  if [ -e $$log ] && grep -qE "$(SIM_BUILD_ERROR)" $$log; then \
+	    echo "$(1): no result, $$(basename $$log .log) did not build"; rm -f $(SIM_BUILD)/$@.stop; exit 1; \
+	  fi; \
 	  if [ "$(SIM_STOP_FIRST)" = 1 ] && [ -e $(SIM_BUILD)/$@.stop ] && [ ! -e $$log ]; then \
 	    echo "$$(basename $$log .log): not run after the first failing run"; continue; \
 	  fi; \
@@ -83,6 +89,9 @@ sim-inpath:
 	      $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpath.sv +vectors=$$dir +seed=$$seed $${args//+/ +} \
 	      >> $$dir.log 2>&1 \
 	    || ! grep -q '^RESULT PASS' $$dir.log; then \
+	    if grep -qE "$(SIM_BUILD_ERROR)" $$dir.log; then \
+	      echo "sim-inpath: no result, $$name did not build (see $$dir.log)"; exit 1; \
+	    fi; \
 	    failed=$$((failed + 1)); echo "FAIL $$name (see $$dir.log)"; \
 	  else \
 	    passed=$$((passed + 1)); echo "PASS $$name"; \
