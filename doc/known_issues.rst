@@ -162,14 +162,6 @@ These do not fail a test today.
   of the entry being written returns the old word. The wrapper now returns
   the new word, which is the word that the merge forwards from its own
   register, so the result is the same.
-- A unit run in the simulator that ends without its closing line counts as a
-  failure in ``make sim-<unit>``, so a mutant whose copy does not compile in
-  the simulator would count as killed. The mutant runs do not check
-  separately that each copy compiled.
-
-Missed targets
---------------
-
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
   column groups), not complete. On the hazard harness, k-induction at
   depth 10 with its helper invariants fails its induction step on
