@@ -162,6 +162,10 @@ These do not fail a test today.
   of the entry being written returns the old word. The wrapper now returns
   the new word, which is the word that the merge forwards from its own
   register, so the result is the same.
+
+Missed targets
+--------------
+
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
   column groups), not complete. On the hazard harness, k-induction at
   depth 10 with its helper invariants fails its induction step on
