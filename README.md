@@ -39,6 +39,7 @@ make mutants   # deliberate test bugs of dv/mutants/mutants.tsv, one at a time
 make formal    # SymbiYosys proofs at small sizes
 make coverage  # Verilator line, branch and cover-point coverage of the RTL
 make pnr       # layout, signoff figures and equivalence of every layout run
+make gate-reset      # synthesized small build from unknown state, control outputs known after reset
 make test-verilator  # one frame test on a Verilator build of the small top
 ```
 
@@ -64,11 +65,15 @@ both builds:
   noise weighting and 6-bit symmetric saturation, in normal and short frames;
 - sequential and column-row bit deinterleaving with twist, demultiplexing and
   strided parity reordering (DVB-S2 shapes), with the parity tiles in a banked
-  row store of whole-word RAMs;
+  row store of whole-word RAMs and a parity word queue for each stream, so
+  that a column-row frame streams at once behind a frame whose last parity
+  bands are still read;
 - layered normalized and offset min-sum over 360-lane circulants (90 lanes
   and a four-word shift in the small build), repeated groups, the staircase
-  circulant, early termination with a speculative next iteration and squash,
-  iteration cap and budget, table-error checks and bypass;
+  circulant, early termination with a speculative next iteration and squash
+  (no write of a squashed circulant reaches the APP memory or the pool, which
+  the decoder's bound checker asserts in every simulation), iteration cap and
+  budget, table-error checks and bypass;
 - BCH over GF(2^16) and GF(2^14) with up to 12 errors, including exactly t and
   t + 1 errors at the first and last positions;
 - the pool with slot quotas and short subslots beside normal frames,
@@ -79,7 +84,14 @@ both builds:
   interrupt with its cause register;
 - every frame reported as converged at the top level satisfies all parity
   checks of its code, checked with galois on the words read back from the
-  pool (``modes_parity``).
+  pool (``modes_parity``);
+- all streams and both lanes at full offered load with hard frames, so that
+  the pool fills, satellite frames are dropped for want of a slot and memory
+  frames wait, with every drop counted by cause and no frame lost,
+  duplicated or reordered (``random_full``);
+- RAM wrappers that rely on nothing the PDK macros' views leave undefined,
+  checked with macro models that give unknown data there
+  (``make test-top-macros``).
 
 What is not built or not yet checked is listed in `doc/known_issues.rst`.
 
@@ -145,8 +157,9 @@ routed, no DRC violation left by the router, no negative slack at either
 corner and the routed netlist proved equal to the RTL.
 
 Slacks are the worst over each corner's paths, in ps. The figures were
-measured by the make target in the first column, on the RTL of this
-branch. "x as any value" marks a check in which a value that the RTL leaves
+measured by the make target in the last column on the RTL as it stood before
+the demapper, the sequencer and the RAM wrappers were last changed, and the
+runs were not repeated on the final RTL. "x as any value" marks a check in which a value that the RTL leaves
 open (x) could take any value (see the known issues).
 
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
