@@ -192,46 +192,16 @@ Missed targets
   test``, whose decoder builds then compiled at ``-O1`` (since changed), so
   the 80-minute limit and the 30-minute aim are not shown. The previous CI,
   without coverage, took 77.6 minutes there.
-- Coverage: 89.3% of lines and 89.4% of branches against 90% (``make
-  coverage``), from the RAM bench, the register bench in the large build and
-  ``mem_qpsk``, ``sat_qpsk`` and ``both_lanes`` on the small top, on the RTL
-  before the last merge. The other unit benches' coverage builds did not
-  finish on the shared machine, so the run is incomplete. ``make coverage``
-  now reuses the coverage builds of ``make test`` and runs a larger
-  top-level set, but it has not been run to completion.
+- Cover points not hit by ``make coverage``. No top-level test makes a frame
+  with a wrong cell count or an invalid code, so ``cp_error.cell_count`` and
+  ``cp_error.code_invalid`` are not reached at the top level. The cell input
+  bench checks both codes at that unit's ports. ``reset_core_traffic`` runs
+  in the coverage set, but in its Verilator run the core reset found no
+  memory read outstanding, so ``c_core_reset_busy`` was not hit there.
 
-  - ``coverage lines``
-  - ``coverage branches``
-
-- Cover points not hit by that run (``make coverage``). The top-level set of
-  ``make coverage`` now holds tests that reach the record, error, reset and
-  interrupt cases (from their records and responses in the simulator), and
-  the pool bench, which may reach the pool cases, is now part of the run, but
-  none of this is confirmed by a finished coverage run. No top-level test
-  makes a frame with a wrong cell count or an invalid code, so
-  ``cp_error.cell_count`` and ``cp_error.code_invalid`` stay unreached at the
-  top level; the cell input bench checks both codes.
-
-  - ``coverage cp_bypass.bypass``
-  - ``coverage cp_stop.budget``
-  - ``coverage cp_stop.cap``
-  - ``coverage cp_stop.none``
-  - ``coverage cp_bch.corrected``
-  - ``coverage cp_bch.failed``
   - ``coverage cp_error.cell_count``
-  - ``coverage cp_error.cell_read``
   - ``coverage cp_error.code_invalid``
-  - ``coverage cp_error.table_error``
-  - ``coverage c_write_stall``
-  - ``coverage c_read_error``
-  - ``coverage c_write_error``
-  - ``coverage c_reg_refused``
-  - ``coverage c_reg_decerr``
-  - ``coverage c_irq_error``
   - ``coverage c_core_reset_busy``
-  - ``coverage c_sat_reset_busy``
-  - ``coverage c_decode_behind``
-  - ``coverage c_abort_regrant``
 
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (whole large build +9 ps, ``make

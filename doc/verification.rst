@@ -221,29 +221,31 @@ their reasons are kept in ``dv/coverage/exclusions.txt``, which the report
 reads. A line is hit when any block that contains it ran, and a branch is
 one arm of an ``if`` or a ``case`` item.
 
-The figures below come from the one coverage run made so far, on the RTL
-before the bit deinterleaver, cell input, decoder and RAM-wrapper changes
-merged last. Only the RAM bench, the register bench in the large build and
-the three top-level tests finished in it (``make coverage``, stopped after the
-register bench, and ``make coverage-top``). They are below the target and
-listed in :doc:`known_issues`. ``make coverage`` with the current builds and
-top-level set has not been run to completion.
+The figures below come from the ``make coverage`` step of one run of
+``.ci/run`` on a clean clone of the final tree, which ran 636 unit-bench
+checks and the ten top-level tests, all passing. Three cover points were not
+hit and are listed in :doc:`known_issues`. The bound checkers and the macro
+simulation models are excluded whole, with the reasons in
+``dv/coverage/exclusions.txt``.
 
-========  ==============  ==============
-folder    lines           branches
-========  ==============  ==============
-bch       311/396 78.5%   113/132 85.6%
-bitdi     865/952 90.9%   299/330 90.6%
-cellin    534/670 79.7%   176/218 80.7%
-common    73/108 67.6%    40/44 90.9%
-demap     165/167 98.8%   67/68 98.5%
-ldpc      285/297 96.0%   85/92 92.4%
-out       218/232 94.0%   70/78 89.7%
-pool      317/337 94.1%   138/158 87.3%
-regs      499/503 99.2%   113/114 99.1%
-seq       353/391 90.3%   120/132 90.9%
-total     3620/4053 89.3% 1221/1366 89.4%
-========  ==============  ==============
+========  ==================  ==================
+folder    lines               branches
+========  ==================  ==================
+bch       341/397 85.9%       132/132 100.0%
+bitdi     1206/1224 98.5%     392/396 99.0%
+cellin    768/780 98.5%       243/250 97.2%
+common    97/97 100.0%        50/50 100.0%
+demap     189/189 100.0%      74/74 100.0%
+ldpc      314/314 100.0%      100/100 100.0%
+out       239/239 100.0%      79/80 98.8%
+pool      456/456 100.0%      206/206 100.0%
+regs      523/523 100.0%      112/112 100.0%
+seq       448/452 99.1%       136/138 98.6%
+total     4581/4671 98.1%     1524/1538 99.1%
+========  ==================  ==================
+
+The lines and branches left unhit were not examined one by one for whether
+any input can reach them.
 
 The run fails when a bench or a test fails and is not listed in
 :doc:`known_issues`, when a figure is below its target or a cover point is
