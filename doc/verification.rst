@@ -122,7 +122,11 @@ once with ``shuf`` across the units by ``dv/mutants/draw.sh``, half of them in
 control logic, each with its old text, new text and the test that must catch
 it. The table is committed before any mutant runs. A row leaves it only if its
 line is gone or it does not build, and later draws only add rows. A unit's
-rows join CI once the unit's own tests pass.
+rows join CI once the unit's own tests pass. The line of M25 was rewritten
+when the register block's statistics increment was pipelined, so its row
+left the table and M31 was drawn in its place (``dv/mutants/draw.sh 1
+megrez-replacement``). Rows whose line only moved keep their fault, and the
+runner finds the line by its unique text.
 
 A mutant that no test can catch is proved equivalent instead. ``make
 mutants-equiv`` puts the mutated copy of the unit beside the original in one
