@@ -186,12 +186,10 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: ``.ci/run`` now runs its steps side by side and includes ``make
-  coverage``, but it has not been timed to completion on two cores. The one
-  timed run on two loaded cores was stopped after 32 minutes in ``make
-  test``, whose decoder builds then compiled at ``-O1`` (since changed), so
-  the 80-minute limit and the 30-minute aim are not shown. The previous CI,
-  without coverage, took 77.6 minutes there.
+- CI time: ``.ci/run`` took 64 minutes confined to two cores, within the
+  limit of 80 but not the aim of 30 (:doc:`verification`). ``make test``
+  takes most of it, led by the decoder bench's coverage build, one C++ file
+  of which compiles for about 15 minutes.
 - Cover points not hit by ``make coverage``. No top-level test makes a frame
   with a wrong cell count or an invalid code, so ``cp_error.cell_count`` and
   ``cp_error.code_invalid`` are not reached at the top level. The cell input

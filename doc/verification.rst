@@ -76,43 +76,33 @@ Verilator with coverage and its C++ at ``-O0``, and runs ``mem_qpsk`` on it,
 so the testbench keeps building and running in Verilator as well as in the
 project's simulator. ``make coverage`` reuses that build and that run.
 
-One run of ``.ci/run`` was timed on a clean clone, with an empty ``HOME``
-and ``CI=true``, confined to two cores (``taskset -c 0,1``) of the shared
-8-core machine while other work kept every core busy (load average 15 to 45)
-and held most of the memory. Each step had well under its share of the two
-cores, so the CPU time is the better guide. The vector sets were made first,
-alone, in 194 s. That run built the decoder bench with its C++ at ``-O1``,
-which also optimized Verilator's large initialization files, and one such
-file alone took over 11 CPU minutes. ``make test`` was still building after
-32 minutes, and the run was stopped there. The decoder now keeps Verilator's
-default optimization, and the whole of ``.ci/run`` has not been timed since,
-so its total on two cores and the coverage figures of the current set are
-not measured (see :doc:`known_issues`).
+The final tree was timed with two runs of ``.ci/run`` at once, each on a
+clean clone with an empty ``HOME`` and ``CI=true``, one confined to two cores
+(``taskset -c 0,1``) and one to the other six of the same 8-core machine,
+with no other work running. Both passed. The two-core run took 3,817 s
+(64 minutes) in all, within the limit of 80 minutes on two cores but not the
+aim of 30, and the six-core run 2,149 s. The vector sets are made first,
+alone, in 114 s and 53 s. The times of each step, wall and CPU, were:
 
-==================  ===========  ==========  ===========================
-step                wall time    CPU time    previous CI, wall and CPU
-==================  ===========  ==========  ===========================
-``lint``            380 s        89 s        68 s, 68 s
-``elab``            29 s         5 s         5 s, 4 s
-``mutants``         298 s        186 s       620 s, 524 s
-``mutants-equiv``   1,168 s      369 s       74 s, 60 s
-``formal``          1,084 s      335 s       353 s, 299 s
-``test-verilator``  1,364 s      699 s       927 s, 771 s
-``test``            not finished             2,609 s, 2,895 s
-``coverage``        not started              not in CI
-==================  ===========  ==========  ===========================
+==================  ====================  ====================
+step                two cores             six cores
+==================  ====================  ====================
+``lint``            302 s, 79 s           145 s, 72 s
+``elab``            22 s, 4 s             15 s, 5 s
+``mutants``         282 s, 193 s          101 s, 182 s
+``mutants-equiv``   101 s, 24 s           63 s, 23 s
+``formal``          698 s, 245 s          352 s, 255 s
+``test-verilator``  954 s, 567 s          520 s, 567 s
+``test``            3,053 s, 4,108 s      1,514 s, 3,591 s
+``coverage``        645 s, 1,010 s        577 s, 1,065 s
+==================  ====================  ====================
 
-A second run, of the tree with the decoder at Verilator's default
-optimization and timed the same way, had not finished ``make test`` when this
-was written. Its vector sets took 135 s, ``lint`` 325 s (81 s CPU), ``elab``
-21 s (5 s), ``mutants`` 284 s (183 s), ``mutants-equiv`` 248 s (53 s) and
-``formal`` 731 s (256 s).
-
-The previous ``.ci/run`` ran its steps one after another and took 77.6
-minutes (77 CPU minutes) when timed the same way on two other cores of the
-same machine. The equivalence proof of M07 and the pool proofs took three to
-four times their CPU time in wall time, because they shared the two cores
-with the other steps.
+``make test`` sets the total. Its longest single job is the C++ compile of
+the decoder bench's coverage build, one file of which takes about 15 minutes
+of one core, and its top-level tests in both builds take most of its CPU
+time. The previous ``.ci/run``, which ran its steps one after another without
+coverage, took 77.6 minutes (77 CPU minutes) on two cores of the same
+machine while other work ran on the rest.
 
 Mutants
 -------
