@@ -77,7 +77,7 @@ These do not fail a test today.
 - In the small build with both lanes, seven of the eight back-to-back memory
   frames of ``input_rate`` wait for a slot, so the check of the gap between
   memory frames rests there on ``input_rate_memory``, which runs all nine
-  frames and fails on the input holds listed with the failing tests.
+  frames and fails on the late frames listed with the failing tests.
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
@@ -158,10 +158,6 @@ These do not fail a test today.
   into ``m_axi_arvalid``, where the RTL keeps the state (see
   :doc:`verification`). Resetting the chunk queue's subslot and kind fields
   may remove it, which was not tried.
-- A comment in the bit deinterleaver's boundary store still says that a read
-  of the entry being written returns the old word. The wrapper now returns
-  the new word, which is the word that the merge forwards from its own
-  register, so the result is the same.
 
 Missed targets
 --------------
@@ -170,9 +166,9 @@ Missed targets
   column groups), not complete. On the hazard harness, k-induction at
   depth 10 with its helper invariants fails its induction step on
   ``a_back_no_speculation``, which rests on the iteration structure of whole
-  frames, and ``abc pdr`` timed out after 15 minutes. The 12-lane proof of the four-word shift covers the issue
-  decode and the rotator, not the rest of ``mgz_ldpc``, which elaborates at
-  360 and 90 lanes alone.
+  frames, and ``abc pdr`` timed out after 15 minutes. The 12-lane proof of
+  the four-word shift covers the issue decode and the rotator, not the rest
+  of ``mgz_ldpc``, which elaborates at 360 and 90 lanes alone.
 - Formal: of the pool's eleven properties, only ``a_alloc_answer`` and
   ``a_grant_range`` are proved complete (``pool_answer``). The ownership,
   decoder-order, BCH-order and output-order proofs stay bounded at depths 14,

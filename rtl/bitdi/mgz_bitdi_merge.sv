@@ -223,9 +223,9 @@ module mgz_bitdi_merge
   end
 
   // entry data in RAM: the lookup reads the entry that its piece goes to, and
-  // the update writes the merged entry back. A read of the entry written in
-  // the same cycle returns the old word, so the update then takes the word it
-  // wrote instead.
+  // the update writes the merged entry back. On a read of the entry written
+  // in the same cycle the update takes the word it wrote from its own
+  // register, which is also the word the RAM returns.
   logic store_read;
   logic [STORE_W-1:0] store_read_index;
   logic [CHUNK_BITS-1:0] store_read_data;
