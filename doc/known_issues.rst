@@ -204,16 +204,17 @@ Missed targets
   and the BCH decoder by 123 ps alone (``make synth-bitdi``, ``make
   synth-bch``), and the whole builds by 256 ps (large) and 122 ps (small),
   both on the bit deinterleaver's merge stage (``merge_q`` to
-  ``update_stored_q``). The BCH decoder's path runs through the Chien
-  search's pending flags, and the sequencer's, which misses by 15 ps alone
-  at 90 lanes (``make synth-seq-small``), from the window scan to the issue
-  register. Every unit and the whole builds were pipelined once, and the
-  RAM wrappers and the output unit's ring check once more after the whole
-  builds were run again; these are the best figures. The ideal-clock figures
-  of one unit moved by up to 100 ps between runs of nearly the same RTL, and
-  the BCH decoder's fell from +97 ps to -123 ps when the synthesis runs took
-  the layout's constraints file, so margins of this size are not firm. At
-  the estimate the bit deinterleaver and the LDPC core keep only 7 ps.
+  ``update_stored_q``). The BCH decoder's worst path runs through the Chien
+  search's pending flags. The sequencer alone at 90 lanes missed by 15 ps
+  (``make synth-seq-small``, window scan to the issue register) in a run
+  before the last merges, which was not repeated. Every unit and the whole
+  builds were pipelined once, and the RAM wrappers and the output unit's
+  ring check once more after the whole builds were run again; these are the
+  best figures. The ideal-clock figures of one unit moved by up to 100 ps
+  between runs of nearly the same RTL, and the BCH decoder's fell from +97
+  ps to -123 ps when the synthesis runs took the layout's constraints file,
+  so margins of this size are not firm. At the estimate the bit
+  deinterleaver and the LDPC core keep only 7 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
