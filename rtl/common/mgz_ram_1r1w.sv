@@ -86,10 +86,10 @@ module mgz_ram_1r1w
 
     // The macros define their output only in the cycle after a read of a word
     // not being written. The wrapper keeps its own copy of the read data for
-    // the cycles after, and takes the write data on a read of the word being
-    // written, so both mappings behave alike.
-    // The write data is taken on every read and the collision is registered
-    // alone, so the address compare drives one flop, not the copy's enables.
+    // the cycles after, and gives the write data on a read of the word being
+    // written, so both mappings behave alike. That write data is taken on
+    // every read and the collision registered alone, so the address compare
+    // drives one flop rather than the copy's enables.
     logic read_collision;
     logic read_direct_q;
     logic read_written_q;

@@ -39,6 +39,7 @@ CODES = {
     "short_8_9": (True, 40, 12),
 }
 
+
 def field_of(is_short):
     m, poly = FIELDS[is_short]
     return galois.GF(2**m, irreducible_poly=poly)
@@ -96,57 +97,59 @@ class CodedFrame:
         m, _ = FIELDS[is_short]
         n_bch = LANES * k_groups
         self.code_key = (is_short, t)
-        self.args = (name, code, virtual, overflow, pattern, t_field)
+        self.name = name
+        self.code = code
+        self.virtual = virtual
+        self.overflow = overflow
+        self.pattern = pattern
+        self.t_field = t_field
         self.message = galois.GF2(rng.integers(0, 2, n_bch - m * t))
         if positions is None:
             positions = rng.choice(n_bch, errors, replace=False)
         self.positions = [int(p) for p in positions]
 
     def finish(self, bch):
-        name, code, virtual, overflow, pattern, t_field = self.args
-        return coded_frame(bch, name, code, self.message, self.positions, virtual, overflow, pattern, t_field)
+        name, virtual, pattern, positions = self.name, self.virtual, self.pattern, self.positions
+        is_short, k_groups, t = CODES[self.code]
+        n_bch = LANES * k_groups
+        k_bch = len(self.message)
+        codeword = encode(bch, self.message)
+        received = codeword.copy()
 
+        assert len(set(positions)) == len(positions), name
+        for p in positions:
+            received[p] ^= 1
 
-def coded_frame(bch, name, code, message, positions, virtual, overflow, pattern, t_field):
-    is_short, k_groups, t = CODES[code]
-    n_bch = LANES * k_groups
-    k_bch = len(message)
-    codeword = encode(bch, message)
-    received = codeword.copy()
+        # an error at degree D >= N_bch of the unshortened code has the
+        # syndromes of x^D mod g(x), which lies in the parity bits
+        if virtual is not None:
+            for degree in virtual:
+                remainder = galois.Poly.Degrees([degree]) % bch.generator_poly
+                for d in remainder.nonzero_degrees:
+                    received[n_bch - 1 - int(d)] ^= 1
 
-    assert len(set(positions)) == len(positions), name
-    for p in positions:
-        received[p] ^= 1
+        # a received polynomial of the given degrees added to the codeword
+        if pattern is not None:
+            for degree in pattern:
+                received[n_bch - 1 - int(degree)] ^= 1
 
-    # an error at degree D >= N_bch of the unshortened code has the syndromes
-    # of x^D mod g(x), which lies in the parity bits
-    if virtual is not None:
-        for degree in virtual:
-            remainder = galois.Poly.Degrees([degree]) % bch.generator_poly
-            for d in remainder.nonzero_degrees:
-                received[n_bch - 1 - int(d)] ^= 1
-
-    # a received polynomial of the given degrees added to the codeword
-    if pattern is not None:
-        for degree in pattern:
-            received[n_bch - 1 - int(degree)] ^= 1
-
-    if len(positions) <= t and virtual is None and pattern is None and not overflow:
-        expected = codeword.copy()
-        fail = False
-        corrections = len(positions)
-    else:
-        decoded, count = bch.decode(galois.GF2(received), output="codeword", errors=True)
-        if count < 0:
-            expected = received.copy()
-            fail = True
-            corrections = 0
-        else:
-            expected = np.array(decoded, dtype=np.uint8)
+        if len(positions) <= t and virtual is None and pattern is None and not self.overflow:
+            expected = codeword.copy()
             fail = False
-            corrections = int(count)
-    return Frame(name, is_short, k_groups, k_bch, t if t_field is None else t_field, False, received, expected,
-                 fail, corrections)
+            corrections = len(positions)
+        else:
+            decoded, count = bch.decode(galois.GF2(received), output="codeword", errors=True)
+            if count < 0:
+                expected = received.copy()
+                fail = True
+                corrections = 0
+            else:
+                expected = np.array(decoded, dtype=np.uint8)
+                fail = False
+                corrections = int(count)
+        t_out = t if self.t_field is None else self.t_field
+        return Frame(name, is_short, k_groups, k_bch, t_out, False, received, expected,
+                     fail, corrections)
 
 
 def length_above_t(code):
