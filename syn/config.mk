@@ -9,7 +9,7 @@ export SDC_FILE = $(MGZ_SYN_DIR)/mgz.sdc
 
 # every macro that the RAM wrappers can pick
 MGZ_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram7_256x256 \
-	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+	fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MGZ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MGZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -39,7 +39,9 @@ module mgz_ram_1r1w
 
   end else begin : g_macros
 
-    localparam macro_e KIND = best_macro(REGFILE_32X46, REGFILE_128X64, DEPTH, WIDTH);
+    // fakeregfile_128x64 is left out: its M4 signal pins lie 24 nm from its
+    // own M4 supply stripes, and no route reaches them within the rules
+    localparam macro_e KIND = best_macro(REGFILE_32X46, REGFILE_64X64, DEPTH, WIDTH);
     localparam int unsigned MACRO_DEPTH = macro_shape(KIND).depth;
     localparam int unsigned MACRO_WIDTH = macro_shape(KIND).width;
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -150,22 +152,8 @@ module mgz_ram_1r1w
                 .wmask_in ('1)
             );
           end
-          REGFILE_64X64: begin : g_64x64
+          default: begin : g_64x64
             fakeregfile_64x64 u_macro (
-                .rclk     (clk),
-                .ren_in   (row_read),
-                .raddr_in (macro_rd_addr),
-                .rdata_out(row_rd_data[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wclk     (clk),
-                .wen_in   (row_write),
-                .waddr_in (macro_wr_addr),
-                .wdata_in (tiled_wr_data[col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in ('1)
-            );
-          end
-          default:
-          begin : g_128x64
-            fakeregfile_128x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_read),
                 .raddr_in (macro_rd_addr),

@@ -11,7 +11,6 @@ package mgz_ram_pkg;
     RAM_256X256,
     REGFILE_32X46,
     REGFILE_64X64,
-    REGFILE_128X64,
     MACRO_KINDS
   } macro_e;
 
@@ -29,8 +28,7 @@ package mgz_ram_pkg;
       RAM_256X64:    return '{depth: 256, width: 64, footprint: 953};
       RAM_256X256:   return '{depth: 256, width: 256, footprint: 3278};
       REGFILE_32X46: return '{depth: 32, width: 46, footprint: 210};
-      REGFILE_64X64: return '{depth: 64, width: 64, footprint: 396};
-      default:       return '{depth: 128, width: 64, footprint: 465};
+      default:       return '{depth: 64, width: 64, footprint: 396};
     endcase
   endfunction
 

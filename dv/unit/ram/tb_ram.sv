@@ -198,16 +198,16 @@ module tb_ram;
     expect_bits("sp 4097x1", $bits(
                 u_sp_4097x1.u_macros.g_macros.g_row[16].g_col[0].g_256x32.u_macro.rd_out), 32);
     expect_bits("1r1w 4096x44", $bits(
-                u_tp_4096x44.u_macros.g_macros.g_row[31].g_col[0].g_128x64.u_macro.rdata_out), 64);
+                u_tp_4096x44.u_macros.g_macros.g_row[63].g_col[0].g_64x64.u_macro.rdata_out), 64);
     expect_bits("1r1w 24x216", $bits(
                 u_tp_24x216.u_macros.g_macros.g_row[0].g_col[4].g_32x46.u_macro.rdata_out), 46);
     expect_bits("1r1w 64x128", $bits(
                 u_tp_64x128.u_macros.g_macros.g_row[0].g_col[1].g_64x64.u_macro.rdata_out), 64);
     expect_bits("1r1w 180x90", $bits(
-                u_tp_180x90.u_macros.g_macros.g_row[1].g_col[1].g_128x64.u_macro.rdata_out), 64);
+                u_tp_180x90.u_macros.g_macros.g_row[2].g_col[1].g_64x64.u_macro.rdata_out), 64);
     expect_bits("1r1w 16x100", $bits(u_tp_16x100.u_macros.g_flops.mem[0]), 100);
     expect_bits("1r1w 1000x5", $bits(
-                u_tp_1000x5.u_macros.g_macros.g_row[7].g_col[0].g_128x64.u_macro.rdata_out), 64);
+                u_tp_1000x5.u_macros.g_macros.g_row[15].g_col[0].g_64x64.u_macro.rdata_out), 64);
   end
 
   int unsigned passed = 0;
