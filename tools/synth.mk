@@ -16,7 +16,7 @@ SYNTH_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 	SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
 # every macro that the RAM wrappers can pick
 SYNTH_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram7_256x256 \
-	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+	fakeregfile_32x46 fakeregfile_64x64
 SYNTH_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS)))
 
 # one constraint file for every top; it finds the satellite clock by its port
