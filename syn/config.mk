@@ -6,6 +6,8 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= mgz_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export SDC_FILE = $(MGZ_SYN_DIR)/mgz.sdc
+# port delays count from the clock pin of one of the design's registers
+export MGZ_PORTS_FROM_PIN = 1
 
 # every macro that the RAM wrappers can pick
 MGZ_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram7_256x256 \

@@ -31,16 +31,34 @@ if {[llength $sat_ready_ports] > 0} {
   set core_outputs [delete_from_list $core_outputs $sat_ready_ports]
 }
 
-set_input_delay -clock clk -max [expr {$max_share * $core_period}] $core_inputs
-set_input_delay -clock clk -min [expr {$min_share * $core_period}] $core_inputs
-set_output_delay -clock clk -max [expr {$max_share * $core_period}] $core_outputs
-set_output_delay -clock clk -min [expr {$min_share * $core_period}] $core_outputs
+# The neighbouring units' registers share this unit's clock tree, so port
+# delays count from the clock at the registers. In layout (syn/config.mk sets
+# MGZ_PORTS_FROM_PIN) they take the clock pin of one of the unit's registers
+# as reference: ideal before clock tree synthesis, the tree's latency after.
+# Synthesis puts them on a virtual clock of the same period, which it
+# counts from the registers.
+proc mgz_port_delays {clock period inputs outputs} {
+  global max_share min_share
+  if {[info exists ::env(MGZ_PORTS_FROM_PIN)]} {
+    set ref [list -clock $clock -reference_pin \
+      [lindex [all_registers -clock $clock -edge_triggered -clock_pins] 0]]
+  } else {
+    create_clock -name ${clock}_ports -period $period
+    set ref [list -clock ${clock}_ports]
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay {*}$ref -max [expr {$max_share * $period}] $inputs
+    set_input_delay {*}$ref -min [expr {$min_share * $period}] $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay {*}$ref -max [expr {$max_share * $period}] $outputs
+    set_output_delay {*}$ref -min [expr {$min_share * $period}] $outputs
+  }
+}
 
+mgz_port_delays clk $core_period $core_inputs $core_outputs
 if {[llength $sat_data_ports] > 0} {
-  set_input_delay -clock sat_clk -max [expr {$max_share * $sat_period}] $sat_data_ports
-  set_input_delay -clock sat_clk -min [expr {$min_share * $sat_period}] $sat_data_ports
-  set_output_delay -clock sat_clk -max [expr {$max_share * $sat_period}] $sat_ready_ports
-  set_output_delay -clock sat_clk -min [expr {$min_share * $sat_period}] $sat_ready_ports
+  mgz_port_delays sat_clk $sat_period $sat_data_ports $sat_ready_ports
 }
 
 # exceptions
@@ -48,7 +66,9 @@ if {[llength $sat_data_ports] > 0} {
 if {[llength [get_clocks -quiet sat_clk]] > 0} {
   # the clocks come from separate sources, and the paths between them stay
   # timed only for the bound below
-  set_clock_groups -asynchronous -allow_paths -group [get_clocks clk] -group [get_clocks sat_clk]
+  set core_clocks [get_clocks -quiet {clk clk_ports}]
+  set sat_clocks [get_clocks -quiet {sat_clk sat_clk_ports}]
+  set_clock_groups -asynchronous -allow_paths -group $core_clocks -group $sat_clocks
 
   # the cell FIFO's Gray pointers and the entries that they guard must cross
   # within one core cycle, so that a synchronized pointer never runs ahead
@@ -59,8 +79,8 @@ if {[llength [get_clocks -quiet sat_clk]] > 0} {
     -from [all_registers -clock clk] -to [all_registers -clock sat_clk]
 
   # hold has no meaning between unrelated clocks
-  set_false_path -hold -from [get_clocks clk] -to [get_clocks sat_clk]
-  set_false_path -hold -from [get_clocks sat_clk] -to [get_clocks clk]
+  set_false_path -hold -from $core_clocks -to $sat_clocks
+  set_false_path -hold -from $sat_clocks -to $core_clocks
 }
 
 # resets are asserted asynchronously and released through mgz_rst_sync, whose
