@@ -287,7 +287,12 @@ Memories
 
 All RAMs sit behind two wrappers, single-port and one-read one-write, with one
 cycle of read latency. Arrays over 4,096 bits map to the PDK's macros, smaller
-ones stay in flops. In both mappings the read data holds until the next read,
+ones stay in flops. Each wrapper tiles its array with the macro kind that
+takes the least area, placement halo included (``mgz_ram_pkg``). The
+one-read one-write wrapper picks only fakeregfile_32x46 and
+fakeregfile_64x64, because the M4 signal pins of fakeregfile_128x64 lie
+24 nm from its own M4 supply stripes and the router cannot reach them within
+the design rules. In both mappings the read data holds until the next read,
 and a read of the word being written in the same cycle returns the new word.
 The macros' views define their output only in the cycle after a read of a
 word not being written, so the macro mapping keeps a register of the read

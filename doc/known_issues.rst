@@ -313,5 +313,4 @@ Features not built yet
   2.3% of the small build's area (``make synth-top-small``), which a memory
   with a holding output would not need. The kit's own Verilog models of the
   macros are not used, because the fakeram ones OR the write data into the
-  word and those of fakeregfile_64x64 and fakeregfile_128x64 have the
-  one-port fakeram pins.
+  word and that of fakeregfile_64x64 has the one-port fakeram pins.
