@@ -152,7 +152,9 @@ large-build configuration (`make pnr-<unit>`, for example `make pnr-out`),
 and the small build as one block (`make pnr-small`). Every run uses the same
 flow settings (`syn/config.mk`) and constraints (`syn/mgz.sdc`): the core
 clock at 2,222 ps, the satellite clock at 4,444 ps, and port delays of 30%
-(maximum) and 5% (minimum) of the period on every port. Setup and hold are
+(maximum) and 5% (minimum) of the period on every port. The port delays count
+from the clock at one of the block's registers, so that a neighbouring unit
+on the same clock tree is modelled with the same tree latency. Setup and hold are
 timed at the slow (WC) and fast (BC) corners. A run passes with every net
 routed, no DRC violation left by the router, no negative slack at either
 corner and the routed netlist proved equal to the RTL.
