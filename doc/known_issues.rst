@@ -13,11 +13,22 @@ These top-level tests of ``make test`` fail:
 
 - ``test-top input_rate_memory``: in the small build four of the nine memory
   frames (frames 3, 4, 7 and 8 of ``top_input_memory``) reach the demapper
-  2,414 to 23,834 cycles after the frame before them, with its input idle,
-  although the test counts their slot requests as answered within a cycle.
-  No cell is refused at the demapper or at the bit deinterleaver, and the
-  large build passes. The cause lies ahead of the demapper and was not
-  examined.
+  2,414 to 23,834 cycles after the frame before them, with its input idle.
+  Every frame of the case belongs to stream 0, whose quota in the small build
+  is two normal slots (QUOTA resets to ``SLOTS - 1`` and the limit is
+  ``min(QUOTA, SLOTS - 1)``), and the third slot stays empty for the whole
+  run. A frame is therefore admitted only once the slot of the frame two
+  ahead of it is freed after its output. Frames 3, 4, 7 and 8 wait 3,730,
+  2,324, 15,599 and 23,744 cycles after the last cell of the frame before
+  them for the slots of frames 1, 2, 5 and 6, while the decoder issues those
+  frames and the next ones back to back. Each then reaches the demapper 91
+  cycles after the slot is freed (descriptor read, admission, header and 64
+  table words). The memory lane asks the pool for a slot only when the stream
+  is below its quota, so each request is answered in one cycle and the test
+  does not count these frames as waiting for a slot. The wait is the
+  behaviour given under Slot quota in :doc:`interface`, and the test's check
+  of the gap is what fails. No cell is refused at the demapper or at the bit
+  deinterleaver, and the large build passes with gaps of 65 to 71 cycles.
 
 Surviving mutants
 -----------------
