@@ -2,7 +2,9 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module tb_perf_monitor
   import mgz_pkg::*;
-(
+#(
+  parameter int unsigned STREAMS = 8
+) (
   input logic clk,
   input logic rst_n,
 
@@ -35,7 +37,8 @@ module tb_perf_monitor
   input mgz_alloc_req_t  alloc_req,
   input logic            alloc_ready,
   input logic            alloc_rsp_valid,
-  input mgz_alloc_rsp_t  alloc_rsp
+  input mgz_alloc_rsp_t  alloc_rsp,
+  input logic [STREAMS-1:0] stream_room
 );
 
   localparam int unsigned SUBSLOTS = 1 << SUBSLOT_W;
@@ -108,6 +111,16 @@ module tb_perf_monitor
   longint memory_requests[$];
   longint request_start = -1;
   int unsigned alloc_unpaired = 0;
+
+  // the last cycle each stream was at its slot quota, and the cycle its room
+  // returned after that; taken for each memory frame when it asks for a slot
+  longint room_lost[STREAMS];
+  longint room_back[STREAMS];
+  longint request_room_lost = -1;
+  longint request_room_back = -1;
+  longint memory_room_lost[$];
+  longint memory_room_back[$];
+
   longint llr_current[2];
   longint last_cell_end[2];
   longint cell_stalls_outside = 0;
@@ -152,6 +165,14 @@ module tb_perf_monitor
     memory_requests.delete();
     request_start = -1;
     alloc_unpaired = 0;
+    for (int unsigned s = 0; s < STREAMS; s++) begin
+      room_lost[s] = -1;
+      room_back[s] = -1;
+    end
+    request_room_lost = -1;
+    request_room_back = -1;
+    memory_room_lost.delete();
+    memory_room_back.delete();
   endfunction
 
   initial clear();
@@ -290,10 +311,23 @@ module tb_perf_monitor
         else if ((cell_beat.lane == LANE_SAT) != (lane == 1)) gap_other_lane[lane]++;
       end
 
+      // slot quota of each stream
+      for (int unsigned s = 0; s < STREAMS; s++) begin
+        if (!stream_room[s]) begin
+          room_lost[s] = cycle;
+          room_back[s] = -1;
+        end else if (room_lost[s] >= 0 && room_back[s] < 0) begin
+          room_back[s] = cycle;
+        end
+      end
+
       // memory-lane grants, paired with their requests in order, and the
       // cycle each granted frame was first asked for
       if (alloc_valid && alloc_req.frame.lane == LANE_MEM && request_start < 0) begin
+        automatic int unsigned stream = int'(alloc_req.frame.stream);
         request_start = cycle;
+        request_room_lost = stream < STREAMS ? room_lost[stream] : -1;
+        request_room_back = stream < STREAMS ? room_back[stream] : -1;
       end
       if (alloc_valid && alloc_ready) alloc_lanes.push_back(alloc_req.frame.lane);
       if (alloc_rsp_valid) begin
@@ -302,6 +336,8 @@ module tb_perf_monitor
         end else if (alloc_lanes.pop_front() == LANE_MEM && alloc_rsp.granted) begin
           memory_grants.push_back(cycle);
           memory_requests.push_back(request_start);
+          memory_room_lost.push_back(request_room_lost);
+          memory_room_back.push_back(request_room_back);
           request_start = -1;
         end
       end
@@ -361,7 +397,9 @@ module tb_perf_monitor
 
 endmodule
 
-bind mgz_top tb_perf_monitor u_perf_monitor (
+bind mgz_top tb_perf_monitor #(
+  .STREAMS(STREAMS)
+) u_perf_monitor (
   .clk           (clk),
   .rst_n         (u_seq.rst_n),
   .pool_seq_valid(u_seq.pool_seq_valid),
@@ -388,5 +426,6 @@ bind mgz_top tb_perf_monitor u_perf_monitor (
   .alloc_req     (u_cellin.cellin_pool_alloc_req),
   .alloc_ready   (u_cellin.pool_cellin_alloc_ready),
   .alloc_rsp_valid(u_cellin.pool_cellin_alloc_rsp_valid),
-  .alloc_rsp     (u_cellin.pool_cellin_alloc_rsp)
+  .alloc_rsp     (u_cellin.pool_cellin_alloc_rsp),
+  .stream_room   (u_cellin.pool_cellin_stream_room)
 );

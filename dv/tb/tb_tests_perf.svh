@@ -233,8 +233,20 @@
     longint gap_max = -1;
     int unsigned gaps = 0;
     int unsigned held = 0;
+    int unsigned quota_held = 0;
+    longint quota_start_min = -1;
+    longint quota_start_max = -1;
+    longint quota_start_limit;
     run_perf_case(name, name == "top_input" ? 1_500_000 : 1_000_000, ok);
     if (!ok) tb_info("the case did not complete; the figures below cover the frames seen");
+
+    // a frame held by its quota reads its descriptor once room returns (the
+    // address, the memory's read latency and two beats), takes up to
+    // SLOT_ANSWER_CYCLES for the pick, admission and slot answer, sends its
+    // header and 64 table words, then waits one address and read latency for
+    // its first cell, 93 cycles at the fixed 4-cycle latency of these cases
+    quota_start_limit = 2 * longint'(u_mem.read_latency_max) + 4 + SLOT_ANSWER_CYCLES +
+        MEMORY_GAP_BEATS;
     for (int lane = 0; lane < 2; lane++) begin
       lane_frame[lane] = 0;
       tb_check_eq(64'(u_dut.u_perf_monitor.lane_frames[lane].size()),
@@ -242,8 +254,9 @@
                   $sformatf("lane %0d frames at the demapper and the bit deinterleaver", lane));
     end
     tb_check(u_dut.u_perf_monitor.alloc_unpaired == 0, "slot answer without a request");
-    $display("%5s %5s %4s %6s %7s %7s %7s %7s %6s %6s %6s %6s", "lane", "frame", "set", "cells",
-             "span", "stalls", "writer", "bubbles", "gap", "other", "idle", "slot");
+    $display("%5s %5s %4s %6s %7s %7s %7s %7s %6s %6s %6s %6s %6s", "lane", "frame", "set",
+             "cells", "span", "stalls", "writer", "bubbles", "gap", "other", "idle", "slot",
+             "quota");
     foreach (frames[n]) begin
       int lane = int'(frames[n].lane);
       int unsigned k = lane_frame[lane];
@@ -255,7 +268,9 @@
       longint other;
       longint idle;
       longint slot_wait;
+      longint quota_start;
       bit late;
+      bit at_quota;
       if (k >= u_dut.u_perf_monitor.lane_frames[lane].size()) begin
         tb_error($sformatf("frame %0d never reached the demapper whole", n));
         continue;
@@ -273,9 +288,18 @@
       lane_frame[lane]++;
       slot_wait = lane == 0 && k < u_dut.u_perf_monitor.memory_grants.size() ?
           u_dut.u_perf_monitor.memory_grants[k] - u_dut.u_perf_monitor.memory_requests[k] : -1;
-      $display("%5s %5d %4d %6d %7d %7d %7d %7d %6d %6d %6d %6d", lane == 0 ? "mem" : "sat", n,
-               frames[n].table_set, cells, span, stalls, writer_stalls, span - cells, gap, other,
-               idle, slot_wait);
+
+      // the stream was at its slot quota after the last cell of the memory
+      // frame before; the first cell counts from the return of its room
+      at_quota = lane == 0 && gap >= 0 && k < u_dut.u_perf_monitor.memory_room_lost.size() &&
+          u_dut.u_perf_monitor.memory_room_lost[k] >
+          u_dut.u_perf_monitor.lane_frames[0][k-1].last_cell;
+      quota_start = at_quota && u_dut.u_perf_monitor.memory_room_back[k] >= 0 ?
+          u_dut.u_perf_monitor.lane_frames[0][k].first_cell -
+          u_dut.u_perf_monitor.memory_room_back[k] : -1;
+      $display("%5s %5d %4d %6d %7d %7d %7d %7d %6d %6d %6d %6d %6d", lane == 0 ? "mem" : "sat",
+               n, frames[n].table_set, cells, span, stalls, writer_stalls, span - cells, gap,
+               other, idle, slot_wait, quota_start);
       tb_check(!u_dut.u_perf_monitor.lane_frames[lane][k].aborted &&
                cells == longint'(frames[n].cells),
                $sformatf("frame %0d: %0d cells at the demapper, %0d sent", n, cells,
@@ -299,6 +323,22 @@
         held++;
         continue;
       end
+
+      // a frame held by its stream's quota must start once the room is back
+      if (at_quota) begin
+        quota_held++;
+        if (quota_start_min < 0 || quota_start < quota_start_min) quota_start_min = quota_start;
+        if (quota_start > quota_start_max) quota_start_max = quota_start;
+        if (quota_start < 0) begin
+          tb_error($sformatf("frame %0d: slot requested while its stream was at its slot quota",
+                             n));
+        end else begin
+          tb_check(quota_start <= quota_start_limit,
+                   $sformatf("frame %0d: first cell %0d cycles after its stream's slot quota made room, above %0d",
+                             n, quota_start, quota_start_limit));
+        end
+        continue;
+      end
       gaps++;
       if (gap_min < 0 || gap < gap_min) gap_min = gap;
       if (gap > gap_max) gap_max = gap;
@@ -306,8 +346,12 @@
                $sformatf("frame %0d: memory gap of %0d cycles, %0d of them idle and %0d taken by the satellite lane or a stall",
                          n, gap, idle, other));
     end
-    $display("MEMORY FRAME GAP %0d to %0d cycles over %0d back-to-back frames (%0d more waited for a slot)",
-             gap_min, gap_max, gaps, held);
+    $display("MEMORY FRAME GAP %0d to %0d cycles over %0d back-to-back frames (%0d more held, %0d waiting for a slot and %0d for the stream's slot quota)",
+             gap_min, gap_max, gaps, held + quota_held, held, quota_held);
+    if (quota_held != 0) begin
+      $display("MEMORY QUOTA START %0d to %0d cycles from the return of room to the first cell (at most %0d)",
+               quota_start_min, quota_start_max, quota_start_limit);
+    end
     tb_info($sformatf("stalls with no frame in assembly: %0d at the demapper, %0d at the bit deinterleaver",
                       u_dut.u_perf_monitor.cell_stalls_outside,
                       u_dut.u_perf_monitor.llr_stalls_outside));
