@@ -263,8 +263,8 @@ covering test marked *planned* does not exist yet and is listed in
        queued words.
      - ``test-inpath`` and ``sim-inpath`` scenario ``colrow_back_to_back``
        (seed 38, full pool rate); ``test-top input_rate`` and
-       ``input_rate_memory`` (large build; the small build's
-       ``input_rate_memory`` still fails on slot waits, see
+       ``input_rate_memory`` (large build; in the small build the slot
+       quota holds four of the nine frames of ``input_rate_memory``, see
        :doc:`known_issues`)
    * - R-26
      - An 8PSK normal frame with K = 110 groups ends its first parity stream

@@ -9,26 +9,7 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-These top-level tests of ``make test`` fail:
-
-- ``test-top input_rate_memory``: in the small build four of the nine memory
-  frames (frames 3, 4, 7 and 8 of ``top_input_memory``) reach the demapper
-  2,414 to 23,834 cycles after the frame before them, with its input idle.
-  Every frame of the case belongs to stream 0, whose quota in the small build
-  is two normal slots (QUOTA resets to ``SLOTS - 1`` and the limit is
-  ``min(QUOTA, SLOTS - 1)``), and the third slot stays empty for the whole
-  run. A frame is therefore admitted only once the slot of the frame two
-  ahead of it is freed after its output. Frames 3, 4, 7 and 8 wait 3,730,
-  2,324, 15,599 and 23,744 cycles after the last cell of the frame before
-  them for the slots of frames 1, 2, 5 and 6, while the decoder issues those
-  frames and the next ones back to back. Each then reaches the demapper 91
-  cycles after the slot is freed (descriptor read, admission, header and 64
-  table words). The memory lane asks the pool for a slot only when the stream
-  is below its quota, so each request is answered in one cycle and the test
-  does not count these frames as waiting for a slot. The wait is the
-  behaviour given under Slot quota in :doc:`interface`, and the test's check
-  of the gap is what fails. No cell is refused at the demapper or at the bit
-  deinterleaver, and the large build passes with gaps of 65 to 71 cycles.
+No top-level test of ``make test`` fails.
 
 Surviving mutants
 -----------------
@@ -87,8 +68,20 @@ These do not fail a test today.
   the input rate holds, but those memory frames start a few cycles later.
 - In the small build with both lanes, seven of the eight back-to-back memory
   frames of ``input_rate`` wait for a slot, so the check of the gap between
-  memory frames rests there on ``input_rate_memory``, which runs all nine
-  frames and fails on the late frames listed with the failing tests.
+  memory frames rests there on ``input_rate_memory``, which checks it on four
+  frames in the small build (next item).
+- In the small build the slot quota of stream 0 is two normal slots (QUOTA
+  resets to ``SLOTS - 1`` and the limit is ``min(QUOTA, SLOTS - 1)``), so
+  four of the nine frames of ``make test-top-input_rate_memory`` (frames 3,
+  4, 7 and 8) are admitted only once the slot of the frame two ahead of them
+  is freed after its output. The test takes a frame as held by the quota
+  when the pool showed no room for its stream after the last cell of the
+  memory frame before it. Such a frame is left out of the gap check, and its
+  first cell must instead come at most 93 cycles after the room returns (at
+  the memory's fixed read latency of 4 cycles). It came 89 cycles after it
+  for each of the four, with gaps of 2,414 to 23,834 cycles, so the gap
+  check covers the other four frames (65 cycles each) in the small build,
+  against all eight in the large build (65 to 71 cycles).
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
