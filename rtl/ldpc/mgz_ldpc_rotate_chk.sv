@@ -47,15 +47,26 @@ module mgz_ldpc_rotate_chk #(
     end
   end
 
+  // one clocked expression each for the proofs, implications in simulation
+`ifdef FORMAL
+  a_rotate_valid :
+  assert property (@(posedge clk) !rst_n || (out_valid == ref_valid_q[STAGES]));
+
+  a_rotate_equal :
+  assert property (@(posedge clk) !rst_n || !out_valid || (out_data == ref_data_q[STAGES]));
+`else
   a_rotate_valid :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == ref_valid_q[STAGES]);
 
   a_rotate_equal :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> (out_data == ref_data_q[STAGES]));
+`endif
 
 endmodule
 
+// the rotate proof instantiates the checker on its own rotator
+`ifndef FORMAL
 bind mgz_ldpc_rotate mgz_ldpc_rotate_chk #(
   .LANES   (LANES),
   .WIDTH   (WIDTH),
@@ -71,3 +82,4 @@ bind mgz_ldpc_rotate mgz_ldpc_rotate_chk #(
   .out_valid(out_valid),
   .out_data (out_data)
 );
+`endif

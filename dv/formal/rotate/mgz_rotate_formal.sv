@@ -24,7 +24,6 @@ module mgz_rotate_formal #(
   logic [1:0] word;
   logic [AMOUNT_W-1:0] amount;
   logic [LANES-1:0][WIDTH-1:0] word_data;
-  logic [LANES-1:0][WIDTH-1:0] expected;
   logic out_valid;
   logic [LANES-1:0][WIDTH-1:0] out_data;
 
@@ -57,12 +56,17 @@ module mgz_rotate_formal #(
     assign word_data[lane] = in_group[lane*WORDS+int'(word)];
   end
 
-  // plain rotation of the whole group, rows 4k + w
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_expected
+  // each lane's row in a plain rotation of the whole group (rows 4k + w)
+  // must be the one that the word and amount pick, and the checker holds the
+  // rotator to that amount
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_row
     logic [SHIFT_W+2:0] row;
     assign row = ((SHIFT_W + 3)'(lane * WORDS) + (SHIFT_W + 3)'(in_quarter) +
         (SHIFT_W + 3)'(in_shift)) % (SHIFT_W + 3)'(GROUP);
-    assign expected[lane] = in_group[row];
+
+    always_comb begin
+      a_issue_row : assert (int'(row) == ((lane + int'(amount)) % LANES) * WORDS + int'(word));
+    end
   end
 
   mgz_ldpc_rotate #(
@@ -80,36 +84,19 @@ module mgz_rotate_formal #(
       .out_data (out_data)
   );
 
-  // reference pipeline with the rotator's valid and flush rules
-  logic [STAGES:1] ref_valid_q;
-  logic [STAGES:1][LANES-1:0][WIDTH-1:0] ref_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_valid_q <= '0;
-    end else begin
-      ref_valid_q <= {ref_valid_q[STAGES-1:1], in_valid} & ~{STAGES{flush}};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      ref_data_q[1] <= expected;
-    end
-    for (int stage = 2; stage <= STAGES; stage++) begin
-      if (ref_valid_q[stage-1]) begin
-        ref_data_q[stage] <= ref_data_q[stage-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      a_rotate_valid : assert (out_valid == ref_valid_q[STAGES]);
-      if (out_valid) begin
-        a_rotate_equal : assert (out_data == ref_data_q[STAGES]);
-      end
-    end
-  end
+  mgz_ldpc_rotate_chk #(
+      .LANES (LANES),
+      .WIDTH (WIDTH),
+      .STAGES(STAGES)
+  ) u_rotate_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (in_valid),
+      .in_amount(amount),
+      .in_data  (word_data),
+      .out_valid(out_valid),
+      .out_data (out_data)
+  );
 
 endmodule
