@@ -259,15 +259,16 @@ of 3) is proved equal to a plain rotation of the whole group for every shift
 and quarter, by k-induction. The word and the rotation amount come from the
 decoder's own issue decode, ``mgz_ldpc_issue_decode``, which the core and the
 proof share. The statement is made in two parts. The first is that lane ``l``
-of quarter ``w`` reads row ``(4l + w + s) mod 12`` of the group
-(``a_issue_row`` in the harness), which ``a_issue_decode`` in the core's
-checker states in simulation at the full group of 360. The second is that the
-rotator's output equals a plain rotation of that word by the issued amount,
-delayed through a reference pipeline with the rotator's valid and flush rules
-(``a_rotate_valid`` and ``a_rotate_equal`` in ``mgz_ldpc_rotate_chk``). The
-same checker is bound to every rotator in simulation and instantiated by the
-harness. With ``FORMAL`` defined, as the proof compiles it, each of its
-properties is one clocked expression and the bind is left out.
+of quarter ``w`` reads row ``(4l + w + s) mod 12`` of the group, with an
+amount below the lane count (``a_issue_row`` in the harness), which
+``a_issue_decode`` in the core's checker states in simulation at the full
+group of 360. The second is that the rotator's output equals a plain rotation
+of that word by the issued amount, delayed through a reference pipeline with
+the rotator's valid and flush rules (``a_rotate_valid`` and ``a_rotate_equal``
+in ``mgz_ldpc_rotate_chk``). The same checker is bound to every rotator in
+simulation and instantiated by the harness. With ``FORMAL`` defined, as the
+proof compiles it, each of its properties is one clocked expression and the
+bind is left out.
 
 The sequencer, elaborated with four column groups in an abstract write-back
 environment of 16 entries (every issue gets one write notice in issue order,

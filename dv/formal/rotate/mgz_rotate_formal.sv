@@ -58,14 +58,17 @@ module mgz_rotate_formal #(
 
   // each lane's row in a plain rotation of the whole group (rows 4k + w)
   // must be the one that the word and amount pick, and the checker holds the
-  // rotator to that amount
+  // rotator to that amount. The amount must also stay below LANES, as the
+  // core's checker asks, because the rotator alone would take LANES as zero.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_row
     logic [SHIFT_W+2:0] row;
     assign row = ((SHIFT_W + 3)'(lane * WORDS) + (SHIFT_W + 3)'(in_quarter) +
         (SHIFT_W + 3)'(in_shift)) % (SHIFT_W + 3)'(GROUP);
 
     always_comb begin
-      a_issue_row : assert (int'(row) == ((lane + int'(amount)) % LANES) * WORDS + int'(word));
+      a_issue_row :
+      assert ((int'(amount) < LANES) &&
+              (int'(row) == ((lane + int'(amount)) % LANES) * WORDS + int'(word)));
     end
   end
 
