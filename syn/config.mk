@@ -27,6 +27,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 45% its global route overflowed on 7% of the tracks
 MGZ_UTILIZATION_mgz_bch = 25
 MGZ_DENSITY_mgz_bch = 0.35
+# the LDPC core's shifters overflowed 1.4% of the die on M6 at 45%
+MGZ_UTILIZATION_mgz_ldpc = 35
+MGZ_DENSITY_mgz_ldpc = 0.50
 export CORE_UTILIZATION ?= $(or $(MGZ_UTILIZATION_$(DESIGN_NAME)),45)
 export PLACE_DENSITY ?= $(or $(MGZ_DENSITY_$(DESIGN_NAME)),0.60)
 
