@@ -106,11 +106,11 @@ module mgz_bch
   logic arb_prefer_cor_q;
   logic arb_accept;
 
-  logic list_rd_en;
-  // subslots stay below SLOTS * 4, so the small build leaves the top bit unused
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic cor_list_rd_en;
   logic [SUBSLOT_W-1:0] list_rd_subslot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic list_rd_in_range;
+  logic list_rd_en;
+  logic [LIST_ADDR_W-1:0] list_rd_addr;
   bch_list_t list_rd_data;
   bch_list_t list_wr_data;
 
@@ -325,6 +325,13 @@ module mgz_bch
 
   assign list_wr_data = search_fail ? '0 : search_list;
 
+  // A request for a subslot past the list reads nothing and leaves the read
+  // data as it was. Its address is held at zero as well, so that the flops
+  // are never indexed past their end.
+  assign list_rd_in_range = int'(list_rd_subslot) < LIST_DEPTH;
+  assign list_rd_en = cor_list_rd_en && list_rd_in_range;
+  assign list_rd_addr = list_rd_in_range ? LIST_ADDR_W'(list_rd_subslot) : '0;
+
   // error list per subslot, written a cycle before the result so that a
   // correction request that follows the result reads the new list; two
   // halves keep each array below the size that the RAM wrapper sends to a
@@ -339,7 +346,7 @@ module mgz_bch
         .wr_addr(LIST_ADDR_W'(search_subslot_q)),
         .wr_data(list_wr_data[half*LIST_HALF_ENTRIES+:LIST_HALF_ENTRIES]),
         .rd_en  (list_rd_en),
-        .rd_addr(LIST_ADDR_W'(list_rd_subslot)),
+        .rd_addr(list_rd_addr),
         .rd_data(list_rd_data[half*LIST_HALF_ENTRIES+:LIST_HALF_ENTRIES])
     );
   end
@@ -401,7 +408,7 @@ module mgz_bch
       .out_bch_req_valid  (out_bch_req_valid),
       .out_bch_req        (out_bch_req),
       .bch_out_req_ready  (bch_out_req_ready),
-      .list_rd_en         (list_rd_en),
+      .list_rd_en         (cor_list_rd_en),
       .list_rd_subslot    (list_rd_subslot),
       .list_rd_data       (list_rd_data),
       .cor_arb_req_s0     (cor_arb_req_s0),

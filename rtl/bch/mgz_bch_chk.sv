@@ -1,6 +1,8 @@
 module mgz_bch_chk
   import mgz_pkg::*;
-(
+#(
+    parameter int unsigned LIST_DEPTH = MAX_SLOTS * 4
+) (
     input logic clk,
     input logic rst_n,
     input logic pool_bch_valid,
@@ -34,7 +36,9 @@ module mgz_bch_chk
     input logic [BCH_T_W-1:0] search_length,
     input logic fifo_push,
     input logic fifo_pop,
-    input logic [2:0] fifo_count
+    input logic [2:0] fifo_count,
+    input logic list_rd_en,
+    input logic [SUBSLOT_W-1:0] list_rd_subslot
 );
 
   localparam int PIPELINE_FRAMES = 3;
@@ -177,6 +181,12 @@ module mgz_bch_chk
     search_done && search_fail |=> bch_pool_result_valid && bch_pool_result.fail)
   else $error("failure not reported");
 
+  // error list reads
+  assert property (@(posedge clk) disable iff (!rst_n) list_rd_en |-> !$isunknown(
+      list_rd_subslot
+  ) && int'(list_rd_subslot) < LIST_DEPTH)
+  else $error("error list read past its end");
+
   // frames leave in order, at most one per stage
   assert property (@(posedge clk) disable iff (!rst_n)
     bch_pool_result_valid |-> order_q.size() != 0 && bch_pool_result.subslot == order_q[0])
@@ -202,7 +212,9 @@ module mgz_bch_chk
 
 endmodule
 
-bind mgz_bch mgz_bch_chk u_bch_chk (
+bind mgz_bch mgz_bch_chk #(
+    .LIST_DEPTH(LIST_DEPTH)
+) u_bch_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .pool_bch_valid        (pool_bch_valid),
@@ -236,5 +248,7 @@ bind mgz_bch mgz_bch_chk u_bch_chk (
     .search_length         (u_search.length_q),
     .fifo_push             (u_correct.u_out_fifo.push),
     .fifo_pop              (u_correct.u_out_fifo.pop),
-    .fifo_count            (u_correct.u_out_fifo.count)
+    .fifo_count            (u_correct.u_out_fifo.count),
+    .list_rd_en            (list_rd_en),
+    .list_rd_subslot       (list_rd_subslot)
 );
