@@ -68,7 +68,7 @@ module mgz_bch_bm
   // initial cells: syndromes low, one at 3t
   always_comb begin
     for (int unsigned i = 0; i < BM_CELLS; i++) begin
-      if (i < {t_s0, 1'b0}) begin
+      if (i < SYN_COUNT && i < {t_s0, 1'b0}) begin
         delta_init[i] = syndromes_s0[i];
       end else if (i == 3 * t_s0) begin
         delta_init[i] = gf_t'(1);
