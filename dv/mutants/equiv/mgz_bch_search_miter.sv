@@ -109,8 +109,16 @@ module mgz_bch_search_miter
       (u_original.group_q == u_mutant.group_q) &&
       (u_original.chunk_q == u_mutant.chunk_q) &&
       (u_original.lane_base_q == u_mutant.lane_base_q) &&
-      (u_original.exhausted_q == u_mutant.exhausted_q) &&
+      (u_original.issued_last_q == u_mutant.issued_last_q) &&
+      (u_original.roots_valid_s2_q == u_mutant.roots_valid_s2_q) &&
+      (u_original.roots_s2_q == u_mutant.roots_s2_q) &&
+      (u_original.roots_group_s2_q == u_mutant.roots_group_s2_q) &&
+      (u_original.roots_lane_base_s2_q == u_mutant.roots_lane_base_s2_q) &&
+      (u_original.roots_last_s2_q == u_mutant.roots_last_s2_q) &&
       (u_original.pending_q == u_mutant.pending_q) &&
+      (u_original.pending_any_q == u_mutant.pending_any_q) &&
+      (u_original.pending_many_q == u_mutant.pending_many_q) &&
+      (u_original.pending_last_q == u_mutant.pending_last_q) &&
       (u_original.pending_group_q == u_mutant.pending_group_q) &&
       (u_original.pending_lane_base_q == u_mutant.pending_lane_base_q) &&
       (u_original.found_q == u_mutant.found_q) &&
