@@ -201,20 +201,21 @@ Missed targets
   estimate of the laid-out block (whole large build +9 ps, ``make
   synth-top``; whole small build +5 ps, ``make synth-top-small``; the README
   lists every unit). With ideal clocks the bit deinterleaver misses by 7 ps
-  and the BCH decoder by 123 ps alone (``make synth-bitdi``, ``make
-  synth-bch``), and the whole builds by 256 ps (large) and 122 ps (small),
-  both on the bit deinterleaver's merge stage (``merge_q`` to
-  ``update_stored_q``). The BCH decoder's worst path runs through the Chien
-  search's pending flags. The sequencer alone at 90 lanes missed by 15 ps
-  (``make synth-seq-small``, window scan to the issue register) in a run
+  alone (``make synth-bitdi``), and the whole builds by 256 ps (large) and
+  122 ps (small), both on the bit deinterleaver's merge stage (``merge_q`` to
+  ``update_stored_q``). The BCH decoder meets the ideal clock with 226 ps to
+  spare (``make synth-bch``), on the Chien search's root evaluation into the
+  register of each chunk's roots. The sequencer alone at 90 lanes missed by
+  15 ps (``make synth-seq-small``, window scan to the issue register) in a run
   before the last merges, which was not repeated. Every unit and the whole
   builds were pipelined once, and the RAM wrappers and the output unit's
   ring check once more after the whole builds were run again; these are the
   best figures. The ideal-clock figures of one unit moved by up to 100 ps
-  between runs of nearly the same RTL, and the BCH decoder's fell from +97
-  ps to -123 ps when the synthesis runs took the layout's constraints file,
-  so margins of this size are not firm. At the estimate the bit
-  deinterleaver and the LDPC core keep only 7 ps.
+  between runs of nearly the same RTL, and the BCH decoder's went from +176
+  ps to -108 ps when only its list read enable changed (``make synth-bch``,
+  before the search's pending-root loop was pipelined), so margins of this
+  size are not firm. At the estimate the bit deinterleaver and the LDPC core
+  keep only 7 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -286,9 +287,16 @@ flow's global-route report, worst over both corners.
   equivalence checks take such a value as any value (``golden_x:
   dont_care``). The sequencer reads past the end of ``seen_q``
   (``mgz_seq_fetch.sv``) and ``touched_q`` (``mgz_seq.sv``), 180 entries
-  indexed by 8 bits, and the BCH decoder reads past the 24 entries of a flop
-  memory of ``mgz_ram_1r1w``. Simulation gives x on such a read. The cell
-  input, register block and bit deinterleaver hold x as well, but their
+  indexed by 8 bits. Simulation gives x on such a read. In its layout run the
+  BCH decoder read past the 24 entries of its error-list flops
+  (``mgz_ram_1r1w``) in the same way. It now leaves the read enable low and
+  the address at zero for a subslot past the list, and its bound checker
+  asserts that no list read passes the end. Its layout and check were not
+  run again, and the reference that ``make pnr-bch`` writes, made on its
+  own, still holds x: for the array's unused addresses, which the 5-bit
+  index reaches in the text whatever drives it, and as the unreached default
+  of some if-else chains and of the unique case in ``mgz_bch_correct``. The
+  cell input, register block and bit deinterleaver hold x as well, but their
   checks did not run.
 
 Features not built yet

@@ -133,7 +133,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | pool | 104,220 | 25,356 | 227,244 (212,170) | +19 | +9 | `make synth-pool` |
 | sequencer | 10,718 | 2,324 | 1,691 | +26 | +161 | `make synth-seq` |
 | LDPC core | 449,514 | 78,992 | 171,347 (109,819) | +7 | +105 | `make synth-ldpc` |
-| BCH decoder | 176,994 | 9,709 | 24,108 | +21 | -123 | `make synth-bch` |
+| BCH decoder | 179,812 | 9,821 | 24,538 | +64 | +226 | `make synth-bch` |
 | output | 9,269 | 1,386 | 1,273 | +112 | +265 | `make synth-out` |
 | whole large build | 1,159,545 | 213,146 | 546,366 (381,475) | +9 | -256 | `make synth-top` |
 | whole small build | 714,069 | 142,777 | 350,370 (247,624) | +5 | -122 | `make synth-top-small` |
