@@ -1,5 +1,6 @@
 bch/mgz_bch_chk.sv
 bitdi/mgz_bitdi_chk.sv
+bitdi/mgz_bitdi_merge_chk.sv
 bitdi/mgz_bitdi_parity_chk.sv
 bitdi/mgz_bitdi_rows_chk.sv
 cellin/mgz_cellin_chk.sv

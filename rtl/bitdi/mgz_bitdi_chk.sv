@@ -125,9 +125,9 @@ bind mgz_bitdi mgz_bitdi_chk #(
     .queue_push_chunk(u_out.queue_push_chunk),
     .queue_count(u_out.queue_count),
     .store_refused({
-      g_colrow[1].u_colrow.u_merge.merge_valid_q && !g_colrow[1].u_colrow.u_merge.piece_whole
+      g_colrow[1].u_colrow.u_merge.lookup_valid_q && !g_colrow[1].u_colrow.u_merge.piece_whole
           && !g_colrow[1].u_colrow.u_merge.hit && !g_colrow[1].u_colrow.u_merge.free_found,
-      g_colrow[0].u_colrow.u_merge.merge_valid_q && !g_colrow[0].u_colrow.u_merge.piece_whole
+      g_colrow[0].u_colrow.u_merge.lookup_valid_q && !g_colrow[0].u_colrow.u_merge.piece_whole
           && !g_colrow[0].u_colrow.u_merge.hit && !g_colrow[0].u_colrow.u_merge.free_found
     }),
     .end_ok({

@@ -21,10 +21,6 @@ module mgz_bitdi_merge
   localparam int unsigned OFFSET_W = PIECE_OFFSET_W;
   localparam int unsigned CHUNK_BITS = CHUNK_LANES * LLR_W;
 
-  piece_t merge_q;
-  logic merge_valid_q;
-  logic merge_hold;
-
   // boundary store: pieces of a chunk that a run boundary split wait here,
   // matched by their chunk address, until the chunk is whole
   logic [STORE_ENTRIES-1:0] store_valid_q;
@@ -33,69 +29,112 @@ module mgz_bitdi_merge
   logic [CHUNK_W-1:0] store_chunk_q[STORE_ENTRIES];
   logic [CHUNK_LANES-1:0] store_mask_q[STORE_ENTRIES];
 
-  // the merge runs in two stages: the lookup finds the piece's entry (or a
-  // free one), the update merges it and writes the store or the output
+  // The merge runs in three stages. The match compares the piece with every
+  // tag, the lookup picks the matched entry (or a free one) and reads its
+  // data, and the update merges the piece and writes the store or the output.
+  // The entry travels one-hot, and the update reads the entry's lane mask
+  // from the tag flops itself, so no mask is forwarded.
+  piece_t merge_q;
+  logic merge_valid_q;
+  logic merge_hold;
+  piece_t lookup_q;
+  logic lookup_valid_q;
+  logic [STORE_ENTRIES-1:0] lookup_match_q;
+  logic lookup_hold;
   piece_t update_q;
   logic update_valid_q;
   logic update_hit_q;
-  logic [CHUNK_LANES-1:0] update_stored_q;
+  logic [STORE_ENTRIES-1:0] update_entry_q;
+  logic [STORE_W-1:0] update_index_q;
   logic store_write;
   logic update_whole_q;
-  logic [STORE_W-1:0] update_index_q;
   logic update_hold;
   logic update_alloc;
+
+  // An entry that the update allocates in this cycle counts as matched and
+  // as taken, so a later piece of the same chunk is sent to it. A match seen
+  // in one cycle still holds in the next: no piece frees the entry of a chunk
+  // that another piece in flight still belongs to.
+  assign update_alloc = update_valid_q && !update_hit_q && !update_whole_q;
+
+  // match
+  logic match_update;
+  logic [STORE_ENTRIES-1:0] match_entry;
+
+  assign match_update = update_q.subslot == merge_q.subslot
+      && update_q.place.group == merge_q.place.group && update_q.place.chunk == merge_q.place.chunk;
+
+  always_comb begin
+    for (int s = 0; s < STORE_ENTRIES; s++) begin
+      match_entry[s] = store_valid_q[s] && store_subslot_q[s] == merge_q.subslot
+          && store_group_q[s] == merge_q.place.group && store_chunk_q[s] == merge_q.place.chunk;
+    end
+    if (update_alloc && match_update) begin
+      match_entry = match_entry | update_entry_q;
+    end
+  end
 
   // lookup
   logic [CHUNK_LANES-1:0] piece_mask;
   logic piece_whole;
   logic same_as_update;
+  logic [STORE_ENTRIES-1:0] hit_entry;
   logic hit;
-  logic [STORE_W-1:0] hit_index;
   logic [STORE_ENTRIES-1:0] taken;
+  logic [STORE_ENTRIES-1:0] free_prefix;
+  logic [STORE_ENTRIES-1:0] free_entry;
   // the free flag is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic free_found;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [STORE_W-1:0] free_index;
+  logic [STORE_ENTRIES-1:0] lookup_entry;
+  logic [STORE_W-1:0] lookup_index;
 
-  // an entry that the update allocates in this cycle is already taken for the
-  // lookup, and a later piece of the same chunk is sent to it
-  assign update_alloc = update_valid_q && !update_hit_q && !update_whole_q;
-  assign same_as_update = update_q.subslot == merge_q.subslot
-      && update_q.place.group == merge_q.place.group && update_q.place.chunk == merge_q.place.chunk;
+  // the piece ahead, now in the update, may have allocated the entry of this
+  // piece's chunk after the match
+  assign same_as_update = update_q.subslot == lookup_q.subslot
+      && update_q.place.group == lookup_q.place.group && update_q.place.chunk == lookup_q.place.chunk;
 
   always_comb begin
     for (int e = 0; e < CHUNK_LANES; e++) begin
-      piece_mask[e] = OFFSET_W'(e) >= merge_q.first && OFFSET_W'(e) <= merge_q.place.offset;
+      piece_mask[e] = OFFSET_W'(e) >= lookup_q.first && OFFSET_W'(e) <= lookup_q.place.offset;
     end
     piece_whole = &piece_mask;
-    taken = store_valid_q;
-    if (update_alloc) begin
-      taken[update_index_q] = 1'b1;
-    end
-    hit = 1'b0;
-    hit_index = '0;
-    free_found = 1'b0;
-    free_index = '0;
-    for (int s = STORE_ENTRIES - 1; s >= 0; s--) begin
-      if (store_valid_q[s] && store_subslot_q[s] == merge_q.subslot
-          && store_group_q[s] == merge_q.place.group && store_chunk_q[s] == merge_q.place.chunk) begin
-        hit = 1'b1;
-        hit_index = STORE_W'(s);
-      end
-      if (!taken[s]) begin
-        free_found = 1'b1;
-        free_index = STORE_W'(s);
-      end
-    end
+    hit_entry = lookup_match_q;
     if (update_alloc && same_as_update) begin
-      hit = 1'b1;
-      hit_index = update_index_q;
+      hit_entry = hit_entry | update_entry_q;
+    end
+    hit = hit_entry != '0;
+  end
+
+  // lowest free entry, from registers only, through a prefix OR of log
+  // depth: an increment or a loop over the entries is mapped to a ripple
+  // chain, which missed the clock
+  always_comb begin
+    taken = store_valid_q | (update_alloc ? update_entry_q : '0);
+    free_prefix = ~taken;
+    for (int span = 1; span < STORE_ENTRIES; span = span * 2) begin
+      free_prefix = free_prefix | (free_prefix << span);
+    end
+    free_entry = ~taken & ~(free_prefix << 1);
+    free_found = free_entry != '0;
+  end
+
+  // a chunk has at most one entry, so the entry is one-hot and its index an
+  // OR of the entry numbers
+  always_comb begin
+    lookup_entry = hit ? hit_entry : free_entry;
+    lookup_index = '0;
+    for (int s = 0; s < STORE_ENTRIES; s++) begin
+      if (lookup_entry[s]) begin
+        lookup_index = lookup_index | STORE_W'(s);
+      end
     end
   end
 
   // update
   logic [CHUNK_LANES-1:0] update_mask;
+  logic [CHUNK_LANES-1:0] stored_mask;
   logic [CHUNK_LANES-1:0] merged_mask;
   logic [CHUNK_BITS-1:0] merged_data;
   logic [CHUNK_BITS-1:0] store_word;
@@ -105,7 +144,13 @@ module mgz_bitdi_merge
     for (int e = 0; e < CHUNK_LANES; e++) begin
       update_mask[e] = OFFSET_W'(e) >= update_q.first && OFFSET_W'(e) <= update_q.place.offset;
     end
-    merged_mask = update_mask | (update_hit_q ? update_stored_q : '0);
+    stored_mask = '0;
+    for (int s = 0; s < STORE_ENTRIES; s++) begin
+      if (update_entry_q[s]) begin
+        stored_mask = stored_mask | store_mask_q[s];
+      end
+    end
+    merged_mask = update_mask | (update_hit_q ? stored_mask : '0);
     merged_data = update_hit_q ? store_word : '0;
     for (int e = 0; e < CHUNK_LANES; e++) begin
       if (update_mask[e]) begin
@@ -133,7 +178,8 @@ module mgz_bitdi_merge
   // which the store's sizing gives and the checker asserts
   assign out_full = out_count_q == OUT_COUNT_W'(OUT_ENTRIES);
   assign update_hold = update_valid_q && out_full;
-  assign merge_hold = merge_valid_q && update_hold;
+  assign lookup_hold = lookup_valid_q && update_hold;
+  assign merge_hold = merge_valid_q && lookup_hold;
   assign out_push = update_valid_q && !update_hold && merged_full;
   assign out_pop = chunk_grant && chunk_valid;
 
@@ -174,24 +220,31 @@ module mgz_bitdi_merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_valid_q  <= 1'b0;
+      lookup_valid_q <= 1'b0;
       update_valid_q <= 1'b0;
       store_valid_q  <= '0;
     end else if (frame_abort) begin
       merge_valid_q  <= 1'b0;
+      lookup_valid_q <= 1'b0;
       update_valid_q <= 1'b0;
       store_valid_q  <= '0;
     end else begin
       if (!merge_hold) begin
         merge_valid_q <= piece_valid;
       end
-      if (!update_hold) begin
-        update_valid_q <= merge_valid_q && !merge_hold;
+      if (!lookup_hold) begin
+        lookup_valid_q <= merge_valid_q && !merge_hold;
       end
-      if (update_valid_q && !update_hold) begin
-        if (merged_full && update_hit_q) begin
-          store_valid_q[update_index_q] <= 1'b0;
-        end else if (!merged_full) begin
-          store_valid_q[update_index_q] <= 1'b1;
+      if (!update_hold) begin
+        update_valid_q <= lookup_valid_q && !lookup_hold;
+      end
+      for (int s = 0; s < STORE_ENTRIES; s++) begin
+        if (update_valid_q && !update_hold && update_entry_q[s]) begin
+          if (merged_full && update_hit_q) begin
+            store_valid_q[s] <= 1'b0;
+          end else if (!merged_full) begin
+            store_valid_q[s] <= 1'b1;
+          end
         end
       end
     end
@@ -202,18 +255,21 @@ module mgz_bitdi_merge
       merge_q <= piece;
     end
     if (merge_valid_q && !merge_hold) begin
-      update_q <= merge_q;
+      lookup_q <= merge_q;
+      lookup_match_q <= match_entry;
+    end
+    if (lookup_valid_q && !lookup_hold) begin
+      update_q <= lookup_q;
       update_hit_q <= hit;
       update_whole_q <= piece_whole;
-      update_index_q <= hit ? hit_index : free_index;
-      update_stored_q <= (store_write && update_index_q == hit_index) ? merged_mask
-          : store_mask_q[hit_index];
+      update_entry_q <= lookup_entry;
+      update_index_q <= lookup_index;
     end
     // the tags of a completed chunk's entry are written too, which is
     // harmless because its valid bit clears, and keeps the chunk-full check
     // off the enables of every tag
     for (int s = 0; s < STORE_ENTRIES; s++) begin
-      if (update_valid_q && !update_hold && STORE_W'(s) == update_index_q) begin
+      if (update_valid_q && !update_hold && update_entry_q[s]) begin
         store_subslot_q[s] <= update_q.subslot;
         store_group_q[s] <= update_q.place.group;
         store_chunk_q[s] <= update_q.place.chunk;
@@ -226,15 +282,17 @@ module mgz_bitdi_merge
   // the update writes the merged entry back. On a read of the entry written
   // in the same cycle the update takes the word it wrote from its own
   // register, which is also the word the RAM returns.
+  //
+  // The write enable leaves out the chunk-full check, like the tag enables:
+  // a completed chunk's word is written too, into an entry whose valid bit
+  // clears and whose next owner never reads it.
   logic store_read;
-  logic [STORE_W-1:0] store_read_index;
   logic [CHUNK_BITS-1:0] store_read_data;
   logic forward_q;
   logic [CHUNK_BITS-1:0] forward_data_q;
 
-  assign store_read = merge_valid_q && !merge_hold;
-  assign store_read_index = hit ? hit_index : free_index;
-  assign store_write = update_valid_q && !update_hold && !merged_full;
+  assign store_read = lookup_valid_q && !lookup_hold;
+  assign store_write = update_valid_q && !update_hold && (update_hit_q || !update_whole_q);
   assign store_word = forward_q ? forward_data_q : store_read_data;
 
   mgz_ram_1r1w #(
@@ -246,7 +304,7 @@ module mgz_bitdi_merge
       .wr_addr(update_index_q),
       .wr_data(merged_data),
       .rd_en  (store_read),
-      .rd_addr(store_read_index),
+      .rd_addr(lookup_index),
       .rd_data(store_read_data)
   );
 
@@ -254,7 +312,7 @@ module mgz_bitdi_merge
     if (!rst_n) begin
       forward_q <= 1'b0;
     end else if (store_read) begin
-      forward_q <= store_write && update_index_q == store_read_index;
+      forward_q <= store_write && (update_entry_q & lookup_entry) != '0;
     end
   end
 
@@ -274,6 +332,7 @@ module mgz_bitdi_merge
       holds_closing <= 1'b0;
     end else begin
       holds_closing <= (merge_valid_q && merge_q.subslot == closing_subslot)
+          || (lookup_valid_q && lookup_q.subslot == closing_subslot)
           || (update_valid_q && update_q.subslot == closing_subslot)
           || (out_count_q != '0 && out_head_q.subslot == closing_subslot)
           || (out_count_q == OUT_COUNT_W'(OUT_ENTRIES) && out_tail_q.subslot == closing_subslot);

@@ -18,7 +18,8 @@ INPATH_RTL := \
   rtl/bitdi/mgz_bitdi.sv
 
 INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
-  rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv
+  rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv \
+  rtl/bitdi/mgz_bitdi_merge_chk.sv
 
 # testbench style warnings are not lint findings of the design
 INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
