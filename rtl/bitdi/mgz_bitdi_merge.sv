@@ -100,7 +100,7 @@ module mgz_bitdi_merge
       piece_mask[e] = OFFSET_W'(e) >= lookup_q.first && OFFSET_W'(e) <= lookup_q.place.offset;
     end
     piece_whole = &piece_mask;
-    hit_entry = lookup_match_q;
+    hit_entry   = lookup_match_q;
     if (update_alloc && same_as_update) begin
       hit_entry = hit_entry | update_entry_q;
     end
@@ -291,9 +291,9 @@ module mgz_bitdi_merge
   logic forward_q;
   logic [CHUNK_BITS-1:0] forward_data_q;
 
-  assign store_read = lookup_valid_q && !lookup_hold;
+  assign store_read  = lookup_valid_q && !lookup_hold;
   assign store_write = update_valid_q && !update_hold && (update_hit_q || !update_whole_q);
-  assign store_word = forward_q ? forward_data_q : store_read_data;
+  assign store_word  = forward_q ? forward_data_q : store_read_data;
 
   mgz_ram_1r1w #(
       .DEPTH(STORE_ENTRIES),

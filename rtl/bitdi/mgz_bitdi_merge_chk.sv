@@ -64,7 +64,9 @@ module mgz_bitdi_merge_chk
 
   // the update names exactly one entry, and the RAM index is that entry
   assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid && (update_hit || !update_whole) |-> $onehot(update_entry))
+    update_valid && (update_hit || !update_whole) |-> $onehot(
+      update_entry
+  ))
   else $error("boundary store update without exactly one entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
