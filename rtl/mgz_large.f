@@ -15,6 +15,7 @@ bitdi/mgz_bitdi.sv
 bitdi/mgz_bitdi_colrow.sv
 bitdi/mgz_bitdi_geometry.sv
 bitdi/mgz_bitdi_merge.sv
+bitdi/mgz_bitdi_natural.sv
 bitdi/mgz_bitdi_parity.sv
 bitdi/mgz_bitdi_plan.sv
 bitdi/mgz_bitdi_queue.sv

@@ -118,7 +118,6 @@ module mgz_bitdi
 
   logic queue_room;
 
-  logic [CHUNK_LANES*LLR_W-1:0] nat_buffer_q[LANES_IN][2];
   logic [LANES_IN-1:0] colrow_stall;
   logic [LANES_IN-1:0] colrow_cells_pending;
   logic [LANES_IN-1:0] colrow_geometry_error;
@@ -440,72 +439,23 @@ module mgz_bitdi
   end
 
   // natural chunk accumulators
-  logic [CHUNK_LANES*LLR_W-1:0] nat_completed_s1;
-
-  always_ff @(posedge clk) begin
-    if (plan_valid_s1 && plan_s1.nat_write) begin
-      for (int l = 0; l < LANES_IN; l++) begin
-        for (int b = 0; b < 2; b++) begin
-          for (int e = 0; e < CHUNK_LANES; e++) begin
-            if (plan_s1.lane == mgz_lane_e'(l) && ((plan_s1.nat_buffer == 1'(b)
-                && plan_s1.nat_mask_current[e]) || (plan_s1.nat_buffer != 1'(b)
-                && plan_s1.nat_mask_next[e]))) begin
-              nat_buffer_q[l][b][LLR_W*e+:LLR_W] <= plan_s1.nat_data[LLR_W*e+:LLR_W];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // the completed chunk is the current buffer with this beat's llrs merged in
-  always_comb begin
-    nat_completed_s1 = nat_buffer_q[plan_s1.lane][plan_s1.nat_buffer];
-    for (int e = 0; e < CHUNK_LANES; e++) begin
-      if (plan_s1.nat_mask_current[e]) begin
-        nat_completed_s1[LLR_W*e+:LLR_W] = plan_s1.nat_data[LLR_W*e+:LLR_W];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_nat_s2 <= 1'b0;
-    end else begin
-      push_nat_s2 <= plan_valid_s1 && plan_s1.nat_write && plan_s1.nat_complete;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (plan_valid_s1 && plan_s1.nat_write && plan_s1.nat_complete) begin
-      push_nat_chunk_s2.kind <= CHUNK_DATA;
-      push_nat_chunk_s2.subslot <= plan_s1.subslot;
-      push_nat_chunk_s2.group <= plan_s1.nat_group;
-      push_nat_chunk_s2.chunk <= plan_s1.nat_chunk;
-      push_nat_chunk_s2.data <= nat_completed_s1;
-    end
-  end
-
-  logic [LANES_IN-1:0] push_nat_lane_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_nat_lane_s2 <= '0;
-    end else begin
-      for (int l = 0; l < LANES_IN; l++) begin
-        push_nat_lane_s2[l] <= plan_valid_s1 && plan_s1.nat_write && plan_s1.nat_complete
-            && plan_s1.lane == mgz_lane_e'(l);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < LANES_IN; l++) begin
-      nat_pending[l] = push_nat_lane_s2[l]
-          || (plan_valid_s1 && plan_s1.nat_write && plan_s1.nat_complete
-          && plan_s1.lane == mgz_lane_e'(l));
-    end
-  end
+  mgz_bitdi_natural u_natural (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write       (plan_valid_s1 && plan_s1.nat_write),
+      .lane        (plan_s1.lane),
+      .buffer      (plan_s1.nat_buffer),
+      .mask_current(plan_s1.nat_mask_current),
+      .mask_next   (plan_s1.nat_mask_next),
+      .data        (plan_s1.nat_data),
+      .complete    (plan_s1.nat_complete),
+      .subslot     (plan_s1.subslot),
+      .group       (plan_s1.nat_group),
+      .chunk       (plan_s1.nat_chunk),
+      .push        (push_nat_s2),
+      .push_chunk  (push_nat_chunk_s2),
+      .pending     (nat_pending)
+  );
 
   // column-row assembly, one frame per lane; its frame start and abort are
   // registered, which keeps the input stall off their wide fan-out, and are

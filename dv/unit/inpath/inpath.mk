@@ -15,6 +15,7 @@ INPATH_RTL := \
   rtl/bitdi/mgz_bitdi_colrow.sv \
   rtl/bitdi/mgz_bitdi_geometry.sv \
   rtl/bitdi/mgz_bitdi_merge.sv \
+  rtl/bitdi/mgz_bitdi_natural.sv \
   rtl/bitdi/mgz_bitdi.sv
 
 INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
