@@ -32,24 +32,31 @@ module mgz_bitdi_merge
   // The merge runs in three stages. The match compares the piece with every
   // tag, the lookup picks the matched entry (or a free one) and reads its
   // data, and the update merges the piece and writes the store or the output.
-  // The entry travels one-hot, and the update reads the entry's lane mask
-  // from the tag flops itself, so no mask is forwarded.
+  // The entry travels one-hot with its index, and the update reads the
+  // entry's lane mask from the tag flops itself, so no mask is forwarded.
   piece_t merge_q;
   logic merge_valid_q;
   logic merge_hold;
   piece_t lookup_q;
   logic lookup_valid_q;
   logic [STORE_ENTRIES-1:0] lookup_match_q;
+  logic [STORE_W-1:0] lookup_match_index_q;
+  logic lookup_matched_q;
   logic lookup_hold;
+  // the piece's lane range reaches the update as a mask
+  /* verilator lint_off UNUSEDSIGNAL */
   piece_t update_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic update_valid_q;
   logic update_hit_q;
   logic [STORE_ENTRIES-1:0] update_entry_q;
   logic [STORE_W-1:0] update_index_q;
-  logic store_write;
+  logic [CHUNK_LANES-1:0] update_mask_q;
   logic update_whole_q;
+  logic update_move;
   logic update_hold;
   logic update_alloc;
+  logic store_write;
 
   // An entry that the update allocates in this cycle counts as matched and
   // as taken, so a later piece of the same chunk is sent to it. A match seen
@@ -78,10 +85,10 @@ module mgz_bitdi_merge
   logic [CHUNK_LANES-1:0] piece_mask;
   logic piece_whole;
   logic same_as_update;
+  logic hit_update;
   logic [STORE_ENTRIES-1:0] hit_entry;
+  logic [STORE_W-1:0] hit_index;
   logic hit;
-  logic [STORE_ENTRIES-1:0] taken;
-  logic [STORE_ENTRIES-1:0] free_prefix;
   logic [STORE_ENTRIES-1:0] free_entry;
   // the free flag is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,46 +101,67 @@ module mgz_bitdi_merge
   // piece's chunk after the match
   assign same_as_update = update_q.subslot == lookup_q.subslot
       && update_q.place.group == lookup_q.place.group && update_q.place.chunk == lookup_q.place.chunk;
+  assign hit_update = update_alloc && same_as_update;
 
   always_comb begin
     for (int e = 0; e < CHUNK_LANES; e++) begin
       piece_mask[e] = OFFSET_W'(e) >= lookup_q.first && OFFSET_W'(e) <= lookup_q.place.offset;
     end
     piece_whole = &piece_mask;
-    hit_entry   = lookup_match_q;
-    if (update_alloc && same_as_update) begin
-      hit_entry = hit_entry | update_entry_q;
-    end
-    hit = hit_entry != '0;
+    hit = lookup_matched_q || hit_update;
+    hit_entry = hit_update ? update_entry_q : lookup_match_q;
+    hit_index = hit_update ? update_index_q : lookup_match_index_q;
   end
 
-  // lowest free entry, from registers only, through a prefix OR of log
-  // depth: an increment or a loop over the entries is mapped to a ripple
-  // chain, which missed the clock
+  // Free entries are searched a cycle ahead, from registers, among the
+  // entries that no valid bit holds and the update does not write. An entry
+  // that a chunk completes is therefore reused a cycle later. The lookup takes
+  // the lowest found, or the second lowest where the update allocates the
+  // lowest.
+  logic [STORE_ENTRIES-1:0] free_first_q;
+  logic [STORE_ENTRIES-1:0] free_second_q;
+  logic [STORE_W-1:0] free_first_index_q;
+  logic [STORE_W-1:0] free_second_index_q;
+  logic [STORE_ENTRIES-1:0] held_next;
+  logic [STORE_ENTRIES-1:0] free_first_next;
+  logic [STORE_ENTRIES-1:0] free_second_next;
+  logic free_skip;
+
   always_comb begin
-    taken = store_valid_q | (update_alloc ? update_entry_q : '0);
-    free_prefix = ~taken;
-    for (int span = 1; span < STORE_ENTRIES; span = span * 2) begin
-      free_prefix = free_prefix | (free_prefix << span);
+    held_next = store_valid_q | (store_write ? update_entry_q : '0);
+    free_first_next = lowest(~held_next);
+    free_second_next = lowest(~held_next & ~free_first_next);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_first_q <= '0;
+      free_second_q <= '0;
+      free_first_index_q <= '0;
+      free_second_index_q <= '0;
+    end else begin
+      free_first_q <= free_first_next;
+      free_second_q <= free_second_next;
+      free_first_index_q <= index_of(free_first_next);
+      free_second_index_q <= index_of(free_second_next);
     end
-    free_entry = ~taken & ~(free_prefix << 1);
+  end
+
+  always_comb begin
+    free_skip = update_alloc && (update_entry_q & free_first_q) != '0;
+    free_entry = free_skip ? free_second_q : free_first_q;
     free_found = free_entry != '0;
-  end
-
-  // a chunk has at most one entry, so the entry is one-hot and its index an
-  // OR of the entry numbers
-  always_comb begin
     lookup_entry = hit ? hit_entry : free_entry;
-    lookup_index = '0;
-    for (int s = 0; s < STORE_ENTRIES; s++) begin
-      if (lookup_entry[s]) begin
-        lookup_index = lookup_index | STORE_W'(s);
-      end
+    if (hit) begin
+      lookup_index = hit_index;
+    end else if (free_skip) begin
+      lookup_index = free_second_index_q;
+    end else begin
+      lookup_index = free_first_index_q;
     end
   end
 
   // update
-  logic [CHUNK_LANES-1:0] update_mask;
   logic [CHUNK_LANES-1:0] stored_mask;
   logic [CHUNK_LANES-1:0] merged_mask;
   logic [CHUNK_BITS-1:0] merged_data;
@@ -141,19 +169,16 @@ module mgz_bitdi_merge
   logic merged_full;
 
   always_comb begin
-    for (int e = 0; e < CHUNK_LANES; e++) begin
-      update_mask[e] = OFFSET_W'(e) >= update_q.first && OFFSET_W'(e) <= update_q.place.offset;
-    end
     stored_mask = '0;
     for (int s = 0; s < STORE_ENTRIES; s++) begin
       if (update_entry_q[s]) begin
         stored_mask = stored_mask | store_mask_q[s];
       end
     end
-    merged_mask = update_mask | (update_hit_q ? stored_mask : '0);
+    merged_mask = update_mask_q | (update_hit_q ? stored_mask : '0);
     merged_data = update_hit_q ? store_word : '0;
     for (int e = 0; e < CHUNK_LANES; e++) begin
-      if (update_mask[e]) begin
+      if (update_mask_q[e]) begin
         merged_data[LLR_W*e+:LLR_W] = update_q.data[LLR_W*e+:LLR_W];
       end
     end
@@ -178,9 +203,10 @@ module mgz_bitdi_merge
   // which the store's sizing gives and the checker asserts
   assign out_full = out_count_q == OUT_COUNT_W'(OUT_ENTRIES);
   assign update_hold = update_valid_q && out_full;
+  assign update_move = update_valid_q && !update_hold;
   assign lookup_hold = lookup_valid_q && update_hold;
   assign merge_hold = merge_valid_q && lookup_hold;
-  assign out_push = update_valid_q && !update_hold && merged_full;
+  assign out_push = update_move && merged_full;
   assign out_pop = chunk_grant && chunk_valid;
 
   always_comb begin
@@ -202,13 +228,16 @@ module mgz_bitdi_merge
     end
   end
 
+  // A moving update writes its chunk into the first empty word whether it is
+  // whole or not, and only the count waits for the chunk-full check, which
+  // keeps that check off the enables of both words.
   always_ff @(posedge clk) begin
-    if (out_pop) begin
-      out_head_q <= (out_push && out_count_q == OUT_COUNT_W'(1)) ? out_new : out_tail_q;
-    end else if (out_push && out_count_q == '0) begin
+    if (out_pop && out_count_q == OUT_COUNT_W'(OUT_ENTRIES)) begin
+      out_head_q <= out_tail_q;
+    end else if (update_move && (out_pop || out_count_q == '0)) begin
       out_head_q <= out_new;
     end
-    if (out_push && !out_pop && out_count_q == OUT_COUNT_W'(1)) begin
+    if (update_move && !out_pop && out_count_q == OUT_COUNT_W'(1)) begin
       out_tail_q <= out_new;
     end
   end
@@ -239,7 +268,7 @@ module mgz_bitdi_merge
         update_valid_q <= lookup_valid_q && !lookup_hold;
       end
       for (int s = 0; s < STORE_ENTRIES; s++) begin
-        if (update_valid_q && !update_hold && update_entry_q[s]) begin
+        if (update_move && update_entry_q[s]) begin
           if (merged_full && update_hit_q) begin
             store_valid_q[s] <= 1'b0;
           end else if (!merged_full) begin
@@ -257,10 +286,13 @@ module mgz_bitdi_merge
     if (merge_valid_q && !merge_hold) begin
       lookup_q <= merge_q;
       lookup_match_q <= match_entry;
+      lookup_match_index_q <= index_of(match_entry);
+      lookup_matched_q <= match_entry != '0;
     end
     if (lookup_valid_q && !lookup_hold) begin
       update_q <= lookup_q;
       update_hit_q <= hit;
+      update_mask_q <= piece_mask;
       update_whole_q <= piece_whole;
       update_entry_q <= lookup_entry;
       update_index_q <= lookup_index;
@@ -269,7 +301,7 @@ module mgz_bitdi_merge
     // harmless because its valid bit clears, and keeps the chunk-full check
     // off the enables of every tag
     for (int s = 0; s < STORE_ENTRIES; s++) begin
-      if (update_valid_q && !update_hold && update_entry_q[s]) begin
+      if (update_move && update_entry_q[s]) begin
         store_subslot_q[s] <= update_q.subslot;
         store_group_q[s] <= update_q.place.group;
         store_chunk_q[s] <= update_q.place.chunk;
@@ -292,7 +324,7 @@ module mgz_bitdi_merge
   logic [CHUNK_BITS-1:0] forward_data_q;
 
   assign store_read  = lookup_valid_q && !lookup_hold;
-  assign store_write = update_valid_q && !update_hold && (update_hit_q || !update_whole_q);
+  assign store_write = update_move && (update_hit_q || !update_whole_q);
   assign store_word  = forward_q ? forward_data_q : store_read_data;
 
   mgz_ram_1r1w #(
@@ -304,7 +336,7 @@ module mgz_bitdi_merge
       .wr_addr(update_index_q),
       .wr_data(merged_data),
       .rd_en  (store_read),
-      .rd_addr(lookup_index),
+      .rd_addr(hit_index),
       .rd_data(store_read_data)
   );
 
@@ -312,7 +344,7 @@ module mgz_bitdi_merge
     if (!rst_n) begin
       forward_q <= 1'b0;
     end else if (store_read) begin
-      forward_q <= store_write && (update_entry_q & lookup_entry) != '0;
+      forward_q <= store_write && (update_entry_q & hit_entry) != '0;
     end
   end
 
@@ -343,5 +375,25 @@ module mgz_bitdi_merge
       end
     end
   end
+
+  function automatic logic [STORE_ENTRIES-1:0] lowest(logic [STORE_ENTRIES-1:0] entries);
+    logic [STORE_ENTRIES-1:0] at_or_below;
+    at_or_below = entries;
+    for (int span = 1; span < STORE_ENTRIES; span = span * 2) begin
+      at_or_below = at_or_below | (at_or_below << span);
+    end
+    return entries & ~(at_or_below << 1);
+  endfunction
+
+  function automatic logic [STORE_W-1:0] index_of(logic [STORE_ENTRIES-1:0] entry);
+    logic [STORE_W-1:0] index;
+    index = '0;
+    for (int s = 0; s < STORE_ENTRIES; s++) begin
+      if (entry[s]) begin
+        index = index | STORE_W'(s);
+      end
+    end
+    return index;
+  endfunction
 
 endmodule

@@ -20,6 +20,9 @@ module mgz_bitdi_merge_chk
     input logic [GROUP_W-1:0] lookup_group,
     input logic [CHUNK_W-1:0] lookup_chunk,
     input logic [STORE_ENTRIES-1:0] hit_entry,
+    input logic lookup_hit,
+    input logic lookup_whole,
+    input logic [STORE_ENTRIES-1:0] free_entry,
     input logic update_valid,
     input logic update_hit,
     input logic update_whole,
@@ -61,6 +64,12 @@ module mgz_bitdi_merge_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     lookup_valid |-> hit_entry == (lookup_tagged | lookup_allocated))
   else $error("boundary store lookup entry differs from the tags");
+
+  // the free entry searched a cycle ahead is still free
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_valid && !lookup_hit && !lookup_whole |->
+        (free_entry & (store_valid | (update_alloc ? update_entry : '0))) == '0)
+  else $error("boundary store allocates an entry that is taken");
 
   // the update names exactly one entry, and the RAM index is that entry
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,6 +115,9 @@ bind mgz_bitdi_merge mgz_bitdi_merge_chk #(
     .lookup_group  (lookup_q.place.group),
     .lookup_chunk  (lookup_q.place.chunk),
     .hit_entry     (hit_entry),
+    .lookup_hit    (hit),
+    .lookup_whole  (piece_whole),
+    .free_entry    (free_entry),
     .update_valid  (update_valid_q),
     .update_hit    (update_hit_q),
     .update_whole  (update_whole_q),
@@ -113,7 +125,7 @@ bind mgz_bitdi_merge mgz_bitdi_merge_chk #(
     .same_as_update(same_as_update),
     .update_entry  (update_entry_q),
     .update_index  (update_index_q),
-    .update_mask   (update_mask),
+    .update_mask   (update_mask_q),
     .stored_mask   (stored_mask),
     .chunk_valid   (chunk_valid),
     .chunk         (chunk),
