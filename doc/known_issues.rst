@@ -199,13 +199,20 @@ Missed targets
 
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (whole large build +9 ps, ``make
-  synth-top``; whole small build +5 ps, ``make synth-top-small``; the README
-  lists every unit). With ideal clocks the bit deinterleaver misses by 7 ps
+  synth-top``; whole small build +14 ps, ``make synth-top-small``; the README
+  lists every unit). With ideal clocks the bit deinterleaver misses by 26 ps
   and the BCH decoder by 123 ps alone (``make synth-bitdi``, ``make
-  synth-bch``), and the whole builds by 256 ps (large) and 122 ps (small),
-  both on the bit deinterleaver's merge stage (``merge_q`` to
-  ``update_stored_q``). The BCH decoder's worst path runs through the Chien
-  search's pending flags. The sequencer alone at 90 lanes missed by 15 ps
+  synth-bch``). The bit deinterleaver's worst path runs from the sequential
+  plan register into the parity row store's staging word, and its boundary
+  store merge, now in match, lookup and update stages, keeps 366 ps. The
+  whole large build missed by 256 ps on the merge before it was pipelined
+  and was not run again. The whole small build misses by 122 ps in the
+  sequencer (fetch pipeline to the touched flags). That run had the first
+  three-stage merge, in which the bit deinterleaver's worst path, from the
+  free-entry search into the store RAM's read collision check, missed by 81
+  ps. The search was then moved a cycle ahead, and the whole build was not
+  run again. The BCH decoder's worst path runs through the Chien search's
+  pending flags. The sequencer alone at 90 lanes missed by 15 ps
   (``make synth-seq-small``, window scan to the issue register) in a run
   before the last merges, which was not repeated. Every unit and the whole
   builds were pipelined once, and the RAM wrappers and the output unit's
@@ -214,7 +221,7 @@ Missed targets
   between runs of nearly the same RTL, and the BCH decoder's fell from +97
   ps to -123 ps when the synthesis runs took the layout's constraints file,
   so margins of this size are not firm. At the estimate the bit
-  deinterleaver and the LDPC core keep only 7 ps.
+  deinterleaver keeps only 5 ps and the LDPC core 7 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

@@ -113,9 +113,9 @@ a top-level test in the large build.
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
 | worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +9 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +5 ps | `make synth-top-small` |
+| the same, whole small build | 0 ps or more | +14 ps | `make synth-top-small` |
 | worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -256 ps (bit deinterleaver merge stage, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -122 ps (same path) | `make synth-top-small` |
+| the same, whole small build | 0 ps or more | -122 ps (sequencer, see the known issues) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers and macro models excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan but three (see the known issues) | `make coverage` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
@@ -129,19 +129,20 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 67,608 | 15,594 | 47,094 (35,637) | +15 | +113 | `make synth-regs` |
 | cell input | 15,203 | 3,448 | 11,528 (9,265) | +17 | +201 | `make synth-cellin` |
 | demapper | 107,183 | 20,871 | 15,191 | +26 | +114 | `make synth-demap` |
-| bit deinterleaver | 226,061 | 55,363 | 47,358 (14,585) | +7 | -7 | `make synth-bitdi` |
+| bit deinterleaver | 228,646 | 56,090 | 52,917 (19,722) | +5 | -26 | `make synth-bitdi` |
 | pool | 104,220 | 25,356 | 227,244 (212,170) | +19 | +9 | `make synth-pool` |
 | sequencer | 10,718 | 2,324 | 1,691 | +26 | +161 | `make synth-seq` |
 | LDPC core | 449,514 | 78,992 | 171,347 (109,819) | +7 | +105 | `make synth-ldpc` |
 | BCH decoder | 176,994 | 9,709 | 24,108 | +21 | -123 | `make synth-bch` |
 | output | 9,269 | 1,386 | 1,273 | +112 | +265 | `make synth-out` |
 | whole large build | 1,159,545 | 213,146 | 546,366 (381,475) | +9 | -256 | `make synth-top` |
-| whole small build | 714,069 | 142,777 | 350,370 (247,624) | +5 | -122 | `make synth-top-small` |
+| whole small build | 724,868 | 143,293 | 418,473 (313,715) | +14 | -122 | `make synth-top-small` |
 
-Every figure above comes from one run of the final RTL with the constraints
-of `syn/mgz.sdc`, except the whole small build's, which was run before the
-output unit's ring room was registered. The RAM wrappers' own read register
-(see `doc/known_issues.rst`) adds most of the flops since the previous runs.
+Every figure above comes from one run of the final RTL with the constraints of
+`syn/mgz.sdc`, except the whole small build's, which was run before the bit
+deinterleaver's free-entry search was moved a cycle ahead. The RAM wrappers'
+own read register (see `doc/known_issues.rst`) adds most of the flops since
+the previous runs.
 The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
