@@ -203,14 +203,20 @@ Missed targets
 
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (whole large build +9 ps, ``make
-  synth-top``; whole small build +5 ps, ``make synth-top-small``; the README
-  lists every unit). With ideal clocks the bit deinterleaver misses by 7 ps
-  alone (``make synth-bitdi``), and the whole builds by 256 ps (large) and
-  122 ps (small), both on the bit deinterleaver's merge stage (``merge_q`` to
-  ``update_stored_q``). The BCH decoder meets the ideal clock with 226 ps to
-  spare (``make synth-bch``), on the Chien search's root evaluation into the
-  register of each chunk's roots. The sequencer alone at 90 lanes missed by
-  15 ps (``make synth-seq-small``, window scan to the issue register) in a run
+  synth-top``; whole small build +14 ps, ``make synth-top-small``; the README
+  lists every unit). With ideal clocks the bit deinterleaver misses by 26 ps
+  alone (``make synth-bitdi``), from the sequential plan register into the
+  parity row store's staging word, and its boundary store merge, now in
+  match, lookup and update stages, keeps 366 ps. The BCH decoder meets the
+  ideal clock with 226 ps to spare (``make synth-bch``), on the Chien
+  search's root evaluation into the register of each chunk's roots. The
+  whole large build missed by 256 ps on the merge before it was pipelined.
+  The whole small build misses by 122 ps in the sequencer (fetch pipeline to
+  the touched flags), in a run with the first three-stage merge, whose
+  free-entry search into the store RAM's read collision check missed by 81
+  ps before the search was moved a cycle ahead. The sequencer alone at 90
+  lanes missed by 15 ps
+  (``make synth-seq-small``, window scan to the issue register) in a run
   before the last merges, which was not repeated. Every unit and the whole
   builds were pipelined once, and the RAM wrappers and the output unit's
   ring check once more after the whole builds were run again; these are the
@@ -218,8 +224,8 @@ Missed targets
   between runs of nearly the same RTL, and the BCH decoder's went from +176
   ps to -108 ps when only its list read enable changed (``make synth-bch``,
   before the search's pending-root loop was pipelined), so margins of this
-  size are not firm. At the estimate the bit deinterleaver and the LDPC core
-  keep only 7 ps.
+  size are not firm. At the estimate the bit deinterleaver keeps only 5 ps
+  and the LDPC core 7 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
