@@ -242,21 +242,31 @@ Boundary store
 ~~~~~~~~~~~~~~
 
 The boundary store holds the pieces of split column-row chunks, 48 entries a
-lane. The tags (subslot, group, chunk and lane mask) stay in flops and are
-matched in one lookup stage, and the 144-bit data of each entry lies in a RAM
-indexed by entry. The lookup issues the read of the matched entry, and the
-update stage merges the piece into the data read and writes the whole entry
-back, or sends the chunk to the queue when it is complete. A piece that
-matches no tag takes a free entry in the lookup stage, and the entry and its
-tag count as taken from the next cycle on, so the next piece of the same chunk,
-one cycle later, finds it. The drain sends one piece a cycle, so two pieces
-never meet in one lookup. This is a read-modify-write with one cycle between
-read and write. When the lookup reads
-the entry that the update writes in the same cycle, the update takes the
-merged word it wrote from its own register, which is also the word the RAM
-wrapper returns. No other hazard
-exists, because a read is used one cycle after it is issued and written back
-in that same cycle.
+lane. The tags (subslot, group, chunk and lane mask) stay in flops, and the
+144-bit data of each entry lies in a RAM indexed by entry. A piece passes
+three stages. The match stage compares it with every tag and registers the
+one-hot result, the lookup stage picks the matched entry or a free one and
+issues the read of its data, and the update stage merges the piece into the
+data read and writes the whole entry back, or sends the chunk to the output
+buffer when it is complete. An entry that the update allocates counts as
+matched and taken in the same cycle, so a later piece of the same chunk,
+still in the match or lookup stage, is sent to it. No piece frees an entry
+while another piece of its chunk is in flight, so a match holds for the
+next cycle.
+
+Free entries are searched a cycle ahead from registers, among the entries
+that no valid bit holds and that the update does not write. An entry freed
+by a completed chunk is therefore reused a cycle later, and where the update
+allocates the lowest free entry the lookup takes the second lowest. The
+update writes the tags and the RAM word of a completed chunk as well, which
+is harmless because the entry's valid bit clears and its next owner never
+reads that word, and keeps the chunk-full check off the write enables.
+
+This is a read-modify-write with one cycle between read and write. When the
+lookup reads the entry that the update writes in the same cycle, the update
+takes the merged word it wrote from its own register, which is also the
+word the RAM wrapper returns. No other hazard exists, because a read is used
+one cycle after it is issued and written back in that same cycle.
 
 The lookup waits only while the update stage waits for room in the two-chunk
 output buffer. It has no wait for a full store: a piece that needs an entry
