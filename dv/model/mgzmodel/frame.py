@@ -36,6 +36,12 @@ class Frame:
     budget: int = None
     bypass: bool = False
     error: int = ERR_NONE
+    # SHORT of the header the descriptor names, when that header is invalid
+    header_short: bool = None
+
+    @property
+    def is_short(self):
+        return self.code.is_short if self.header_short is None else self.header_short
 
 
 @dataclass
@@ -99,7 +105,7 @@ def status_words(frame, outcome):
     word0 = (
         (frame.index & 0xFFFF)
         | ((frame.stream & 7) << 16)
-        | (int(frame.code.is_short) << 19)
+        | (int(frame.is_short) << 19)
         | ((frame.modcod & 0x7F) << 20)
         | (int(frame.bypass) << 27)
         | ((frame.lane & 1) << 28)

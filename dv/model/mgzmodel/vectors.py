@@ -144,23 +144,39 @@ class Case:
                     noise_scale = spec.get("noise_scale", demap.noise_setting(ts, sigma, csi))
                 index = next_index.get(stream, 0)
                 next_index[stream] = (index + 1) & 0xFFFF
+                cells = channel.cell_words(i, q, weights)
+                descriptor_slot = spec.get("code_slot", slot)
+                error = frame.ERR_NONE
+                header_short = None
+                if ("code_slot" in spec or "cell_count" in spec) and lane != frame.LANE_MEM:
+                    raise ValueError("code_slot and cell_count describe a memory frame's descriptor")
+                if "cell_count" in spec:
+                    # the descriptor's count; the buffer holds that many cells,
+                    # repeated from the start where the frame has fewer
+                    cells = np.resize(cells, spec["cell_count"])
+                if descriptor_slot not in self.slots:
+                    # a slot the case never loads keeps its all-zero header
+                    error = frame.ERR_CODE_INVALID
+                    header_short = False
                 item = frame.Frame(
                     stream=stream,
                     index=index,
                     code=code,
                     tables=ts,
-                    cells=channel.cell_words(i, q, weights),
+                    cells=cells,
                     noise_scale=noise_scale,
                     modcod=spec.get("modcod", 0),
                     lane=lane,
                     cap=spec.get("cap", stream_spec.get("cap", 50)),
                     bypass=bool(spec.get("bypass", stream_spec.get("bypass", False))),
+                    error=error,
+                    header_short=header_short,
                 )
                 item.replay_counts = list(range(*spec["replay"])) if "replay" in spec else []
-                yield item, slot, spec["tables"], data
+                yield item, descriptor_slot, spec["tables"], data
 
     def run(self, item, slot):
-        return frame.run(item, self.bch[slot], self.plans[slot])
+        return frame.run(item, self.bch.get(slot), self.plans.get(slot))
 
     def write_registers(self, path, title):
         setup = Writer(path, title)

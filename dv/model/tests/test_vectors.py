@@ -40,3 +40,44 @@ def test_staged_slots_and_replays(tmp_path):
         assert cut == replay.replay(CASE, 0, count)
         assert cut[1] & 0xFF == count and (cut[1] >> 8) & 3 == 2
     assert not os.path.exists(tmp_path / "expect_0_at_3.txt")
+
+
+DESCRIPTOR_CASE = {
+    "seed": 5,
+    "codes": {"0": "short_1_2"},
+    "tables": {"0": {"modulation": "qpsk", "style": "s2", "length": "short", "esn0_db": 6.0}},
+    "modcods": {"4": [0, 0]},
+    "streams": {"0": {"source": "memory"}, "1": {"source": "satellite", "noise_scale": 256}},
+    "frames": [
+        {"stream": 0, "code": 0, "tables": 0, "modcod": 4, "esn0_db": 6.0, "cell_count": 8099},
+        {"stream": 0, "code": 0, "tables": 0, "modcod": 4, "esn0_db": 6.0, "cell_count": 8103},
+        {"stream": 0, "code": 0, "tables": 0, "modcod": 9, "esn0_db": 6.0, "code_slot": 5},
+        {"stream": 0, "code": 0, "tables": 0, "modcod": 4, "esn0_db": 6.0},
+    ],
+}
+
+
+def test_descriptor_errors(tmp_path):
+    vectors.generate(DESCRIPTOR_CASE, str(tmp_path), "descriptor")
+    listed = [line.split() for line in open(tmp_path / "frames.txt") if not line.startswith("#")]
+    # the descriptor's cell count and code slot, and that many cells in the buffer
+    assert [int(fields[7]) for fields in listed] == [8099, 8103, 8100, 8100]
+    assert [int(fields[4]) for fields in listed] == [0, 0, 5, 0]
+    assert len(words_of(tmp_path / "cells_1.txt")) == 8103
+    assert words_of(tmp_path / "cells_1.txt")[8100:] == words_of(tmp_path / "cells_1.txt")[:3]
+    # CELL_COUNT, then CODE_INVALID with the unloaded header's SHORT of 0
+    for number, error, short in ((0, 3, 1), (1, 3, 1), (2, 4, 0)):
+        record = words_of(tmp_path / ("expect_%d.txt" % number))
+        assert record == [number | (short << 19) | ((9 if error == 4 else 4) << 20), (3 << 8) | (error << 16), 0, 0]
+    assert (words_of(tmp_path / "expect_3.txt")[1] >> 16) & 0xF == 0
+    summary = open(tmp_path / "summary.txt").read()
+    assert "stream 0 frames_out 4 " in summary and "frame_errors 3" in summary
+
+
+def test_descriptor_errors_memory_only(tmp_path):
+    case = dict(DESCRIPTOR_CASE, frames=[{"stream": 1, "code": 0, "tables": 0, "modcod": 4, "cell_count": 10}])
+    try:
+        vectors.generate(case, str(tmp_path), "satellite")
+    except ValueError:
+        return
+    raise AssertionError("a satellite frame took a descriptor cell count")

@@ -38,6 +38,11 @@ and `top_periph_stats` two that stop at their cap of 30 with a BCH failure,
 then a TABLE error and a bypass frame on the memory stream),
 and `top_random_<seed>_<build>` hold 50 frames each drawn by `random_frames`
 over every stream of the small (2) or large (8) build.
+`top_frame_errors` has two memory frames whose descriptor cell count is one
+short of `N / BITS` and four past it, and one whose descriptor names a code
+slot that is never loaded. The model gives them ERROR 3 (CELL_COUNT) and
+ERROR 4 (CODE_INVALID). The second record has SHORT 0, because the header of
+a slot that was never written reads 0.
 `top_random_full_<build>` draws 16 (small) or 32 (large) frames the same way
 from three hard modes of 4096-QAM (normal rate 3/4 and 9/10, short rate 3/4,
 near their thresholds), which take 10 to 30 iterations in the model with CAP
@@ -111,7 +116,7 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | `tables` | table set to `modulation` (qpsk, 8psk, 16apsk, 32apsk, 16qam ... 4096qam), `style` (sequential, s2, t2), `length` (normal, short), `esn0_db` (sets the output shift) or `shift`, and `name` |
 | `modcods` | MODCOD to `[code slot, table set]` |
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
-| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented) and `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) |
+| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented), `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) and, for memory frames only, `cell_count` (the descriptor's cell count, with the cells repeated or cut to it) and `code_slot` (the code slot the descriptor names, which may be one the case never loads) |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
 | `random_frames` | optional: `count` frames appended to `frames`, each with a stream drawn from `streams` and a mode (`code`, `tables`, `modcod`, `esn0_db`) drawn from `modes`, with up to `esn0_spread_db` added to its Es/N0, from its own `seed` (module `randomcase`) |
 
