@@ -128,10 +128,13 @@ These do not fail a test today.
 - The satellite FIFO can be filled from the ports only by stopping the core
   clock, so ``sat_overflow_loss`` is the only top-level test of OVERFLOW and
   runs outside the stated clock rates.
-- The random mixes do not follow each stream's slot count, so they accept
-  either NO_SLOT or QUOTA for a missing satellite frame rather than the one
-  cause that :doc:`interface` gives. In the small build a satellite stream
-  that holds two of the three slots gets QUOTA drops only, so
+- The random mixes see neither a satellite frame's admission decision nor
+  the freeing of a slot, so they check the cause of a drop (NO_SLOT or QUOTA)
+  only where the port times bound the stream's slots on one side of its quota
+  (``dv/tb/README.rst``), and accept either cause for the other drops. They
+  take a slot as free 1,000 cycles after its record's last write response,
+  which :doc:`interface` does not bound. In the small build a satellite
+  stream that holds two of the three slots gets QUOTA drops only, so
   ``random_full`` starts the satellite lane once the memory lane holds two
   slots, to reach NO_SLOT there.
 - A top-level monitor once counted one APP-memory write per converged frame

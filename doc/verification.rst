@@ -29,6 +29,12 @@ project's simulator from the same sources. Tests start from a random initial
 state with assertions on. Assertions sit in checker modules bound to each
 unit.
 
+The random mixes cannot see the pool's state at the instant a satellite frame
+is dropped, so they check its cause (QUOTA before NO_SLOT) only where the
+frame starts and record writes at the ports put the stream's held slots on
+one side of its quota for every instant at which the decision can fall, and
+accept either cause for the other drops (``dv/tb/README.rst``).
+
 The decoder, the BCH decoder and the input datapath also have benches of
 their own, because their corner cases are hard to reach from the ports. The
 Berlekamp-Massey stage has a further bench that loads syndrome sets drawn

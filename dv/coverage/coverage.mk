@@ -10,8 +10,8 @@ COV_TB = $(COV_DIR)/tb/verilator-small
 # the shortest set of top-level tests that reaches every cover point of the
 # test plan that the unit benches cannot see, with mem_qpsk, the frame test of
 # test-verilator
-COV_TOP_TESTS ?= mem_qpsk bypass error_irq modes_budget stats axi_errors out_backpressure \
-	regs_access reset_core_traffic reset_sat_traffic
+COV_TOP_TESTS ?= mem_qpsk bypass error_irq frame_errors modes_budget stats axi_errors \
+	out_backpressure regs_access reset_core_traffic reset_core_reads reset_sat_traffic
 COV_TOP_JOBS ?= $(shell nproc)
 
 # the unit benches are built once, with coverage, for make test and make

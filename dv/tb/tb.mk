@@ -26,6 +26,7 @@ TOP_TESTS := \
 	sat_gap_cut \
 	sat_early_start \
 	reset_core_traffic \
+	reset_core_reads \
 	reset_sat_traffic \
 	refuse_inflight \
 	axi_errors \

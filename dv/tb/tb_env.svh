@@ -293,6 +293,80 @@
     else post_sat_frame(frame, 0, 0, ok);
   endtask
 
+  // port times of satellite frame starts and of record writes, which bound
+  // the slots a stream holds when one of its satellite frames is dropped
+  bit port_times_watched = 1'b0;
+  longint unsigned sat_start_at[$];
+  longint unsigned write_first_at[STREAMS][int unsigned];
+  longint unsigned write_last_b_at[STREAMS][int unsigned];
+  int unsigned write_order[$];
+  longint unsigned record_first_aw[int unsigned];
+  longint unsigned record_last_b[int unsigned];
+  // cycle by which the n-th NO_SLOT or QUOTA drop of each stream was counted
+  longint unsigned slot_drop_seen_at[STREAMS][$];
+
+  always @(posedge sat_clk) begin
+    if (port_times_watched && s_axis_tvalid && s_axis_tready && s_axis_tuser[0]) begin
+      sat_start_at.push_back(core_cycles);
+    end
+  end
+
+  // a write burst to an output ring by stream and position; responses come
+  // in request order
+  always @(posedge clk) begin
+    if (port_times_watched && m_axi_awvalid && m_axi_awready && m_axi_awaddr >= OUT_AREA) begin
+      automatic int unsigned stream = int'((m_axi_awaddr - OUT_AREA) / STREAM_STRIDE);
+      automatic int unsigned position = int'((m_axi_awaddr - out_ring_base(stream)) / RECORD_BYTES);
+      if (stream < STREAMS) begin
+        write_order.push_back((stream << 16) | position);
+        if (!write_first_at[stream].exists(position)) write_first_at[stream][position] = core_cycles;
+      end
+    end
+    if (port_times_watched && m_axi_bvalid && m_axi_bready && write_order.size() != 0) begin
+      automatic int unsigned tag = write_order.pop_front();
+      write_last_b_at[tag >> 16][tag & 'hFFFF] = core_cycles;
+    end
+  end
+
+  function automatic void clear_port_times();
+    sat_start_at.delete();
+    write_order.delete();
+    record_first_aw.delete();
+    record_last_b.delete();
+    foreach (write_first_at[s]) write_first_at[s].delete();
+    foreach (write_last_b_at[s]) write_last_b_at[s].delete();
+    foreach (slot_drop_seen_at[s]) slot_drop_seen_at[s].delete();
+  endfunction
+
+  // reads the NO_SLOT and QUOTA counts of every satellite stream of the case
+  // and notes when each new drop was first seen
+  task automatic note_slot_drops();
+    bit satellite[int unsigned];
+    foreach (frames[n]) if (frames[n].lane == 1) satellite[frames[n].stream] = 1'b1;
+    foreach (satellite[s]) begin
+      logic [31:0] no_slot;
+      logic [31:0] quota;
+      logic [1:0] resp;
+      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), no_slot, resp);
+      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), quota, resp);
+      while (64'(slot_drop_seen_at[s].size()) < 64'(no_slot) + 64'(quota)) begin
+        slot_drop_seen_at[s].push_back(core_cycles);
+      end
+    end
+  endtask
+
+  // the times of a record move from its ring position to its index when it
+  // is taken, so the position can serve the next record
+  function automatic void note_record_times(int unsigned stream, int unsigned position,
+                                            int unsigned index);
+    int unsigned key = u_score.key(stream, index);
+    if (!port_times_watched) return;
+    if (write_first_at[stream].exists(position)) record_first_aw[key] = write_first_at[stream][position];
+    if (write_last_b_at[stream].exists(position)) record_last_b[key] = write_last_b_at[stream][position];
+    write_first_at[stream].delete(position);
+    write_last_b_at[stream].delete(position);
+  endfunction
+
   // collecting records
 
   // the payload bit count in status word 2 gives the beats written
@@ -315,6 +389,7 @@
       if (u_mem.written(base + AXI_ADDR_W'(16 * b))) beyond = 1'b1;
     end
     u_score.check_record(stream, words, beyond);
+    note_record_times(stream, position, 32'(words[0][15:0]));
     u_mem.clear_range(base, longint'(RECORD_BYTES));
     records_seen[stream]++;
   endtask

@@ -259,6 +259,70 @@
     run_whole_case(FRAME_CYCLES * frames.size());
   endtask
 
+  // a core reset while cell reads are outstanding: the memory end is reset
+  // with the block and drops them, no request follows before the engine is
+  // set up again, and the whole case then runs from index 0
+  task automatic test_reset_core_reads();
+    bit ok;
+    int unsigned second_bursts = 0;
+    int unsigned dropped_before;
+    int unsigned requests = 0;
+    logic [AXI_ADDR_W-1:0] second_buffer;
+    start_case("top_mem_qpsk", 8, ok);
+    if (!ok) return;
+    if (frames.size() < 2 || frames[0].lane != 0 || frames[1].lane != 0) begin
+      tb_error("case top_mem_qpsk needs two memory frames first");
+      return;
+    end
+    second_buffer = cell_buffer_base(1);
+
+    // a long read latency keeps several cell bursts open at once
+    u_mem.read_latency_min = 40;
+    u_mem.read_latency_max = 80;
+    offer_lane(0, ok);
+    if (!ok) return;
+
+    // reset just after a cell read request of the second frame is taken,
+    // while the first frame is in the pool
+    while (second_bursts < 8) begin
+      @(posedge clk);
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == AXI_ID_W'(1) &&
+          m_axi_araddr >= second_buffer && m_axi_araddr < second_buffer + CELL_BUFFER_STRIDE) begin
+        second_bursts++;
+      end
+    end
+    dropped_before = u_mem.dropped_by_reset;
+    #($urandom_range(2 * CORE_HALF_PS - 1, 1));
+    tb_check(u_cover.reads_open != 0, "no memory read outstanding when the core reset starts");
+    tb_info($sformatf("core reset with %0d memory reads outstanding", u_cover.reads_open));
+    rst_n = 1'b0;
+    repeat (20) @(posedge clk);
+    #($urandom_range(2 * CORE_HALF_PS - 2, 1));
+    rst_n = 1'b1;
+    tb_check(u_mem.dropped_by_reset > dropped_before, "the memory end dropped no transaction");
+
+    // every frame was dropped and the engine is off, so the master stays quiet
+    repeat (2) @(posedge clk);
+    repeat (2000) begin
+      @(posedge clk);
+      if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid) requests++;
+    end
+    tb_check_eq(64'(requests), 0, "memory requests after the core reset, before any set-up");
+    check_global_reset_values();
+    for (int unsigned s = 0; s < STREAMS; s++) check_stream_reset_values(s);
+    tb_check_eq(64'(irq_stream), 0, "irq_stream after the core reset");
+    tb_check_eq(64'(irq_error), 0, "irq_error after the core reset");
+
+    // the engine starts again from nothing
+    u_mem.read_latency_min = 4;
+    u_mem.read_latency_max = 4;
+    load_case("top_mem_qpsk", ok);
+    if (!ok) return;
+    setup_case_streams(8);
+    enable_engine();
+    run_whole_case(FRAME_CYCLES * frames.size());
+  endtask
+
   // a satellite reset in the middle of a satellite frame while memory frames
   // run on; a cell in the first cycle after it is not taken
   task automatic test_reset_sat_traffic();
@@ -495,6 +559,7 @@
       "sat_gap_cut": test_sat_cut(1'b0);
       "sat_early_start": test_sat_cut(1'b1);
       "reset_core_traffic": test_reset_core_traffic();
+      "reset_core_reads": test_reset_core_reads();
       "reset_sat_traffic": test_reset_sat_traffic();
       "refuse_inflight": test_refuse_inflight();
       "axi_errors": test_axi_errors();

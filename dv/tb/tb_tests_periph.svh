@@ -63,6 +63,7 @@
       for (int unsigned s = 0; s < STREAMS; s++) begin
         if (out_size[s] != 0) drain_stream(s, 1'b1);
       end
+      if (port_times_watched) note_slot_drops();
       if (!periph_offering && u_score.outstanding_total() == 0) begin
         ok = 1'b1;
         break;
@@ -857,6 +858,90 @@
     wait_idle(400, ok);
   endtask
 
+  // drop causes
+
+  // cycles after a record's last write response within which its slot is
+  // taken as free again; a drop decided later than that is judged with the
+  // slot free
+  localparam longint unsigned SLOT_FREE_CYCLES = 1000;
+
+  // A dropped satellite frame's admission is decided at some instant between
+  // its frame start at the port and the first record write of the next
+  // satellite frame that was admitted, or the read that first showed its
+  // drop counted, if earlier (the stream's drops are counted in port order,
+  // and other causes are checked to be 0). Frames behind it in port order are
+  // admitted after that instant, and every frame ahead of it before. A frame
+  // ahead of it may still hold its slot until SLOT_FREE_CYCLES after its
+  // record's last write response, and surely holds it until that response.
+  // Where the frames ahead that may hold a slot stay below the quota the
+  // cause must be NO_SLOT, and where those surely held reach it the cause
+  // must be QUOTA, since a short frame that fits a free quarter of the
+  // stream's slots is admitted; the rest may be either.
+  task automatic check_drop_causes(input int unsigned stream, input int unsigned missing,
+                                   input logic [31:0] no_slot, input logic [31:0] quota);
+    int sat[$];
+    bit admitted[$];
+    int unsigned quota_slots = SLOTS - 1;
+    int unsigned sure_no_slot = 0;
+    int unsigned sure_quota = 0;
+    int unsigned dropped = 0;
+    foreach (frames[n]) begin
+      if (frames[n].lane != 1) continue;
+      sat.push_back(n);
+      admitted.push_back(1'b0);
+    end
+    if (sat_start_at.size() != sat.size()) begin
+      tb_error($sformatf("%0d satellite frame starts seen at the port, %0d sent", sat_start_at.size(),
+                         sat.size()));
+      return;
+    end
+    foreach (sat[k]) begin
+      int unsigned key = u_score.key(frames[sat[k]].stream, frames[sat[k]].index);
+      admitted[k] = record_first_aw.exists(key) && record_last_b.exists(key);
+    end
+    foreach (sat[k]) begin
+      longint unsigned low = sat_start_at[k];
+      longint unsigned high = core_cycles;
+      int unsigned may_hold = 0;
+      int unsigned normal_held = 0;
+      int unsigned short_held = 0;
+      if (frames[sat[k]].stream != stream || admitted[k]) continue;
+      if (dropped < slot_drop_seen_at[stream].size()) high = slot_drop_seen_at[stream][dropped];
+      dropped++;
+      for (int unsigned j = k + 1; j < sat.size(); j++) begin
+        int unsigned key = u_score.key(frames[sat[j]].stream, frames[sat[j]].index);
+        if (admitted[j] && record_first_aw[key] < high) high = record_first_aw[key];
+      end
+
+      // frames of the stream ahead in port order, each counted as a slot of
+      // its own where it may hold one; four short frames may share a slot
+      for (int unsigned f = 0; f < k; f++) begin
+        int unsigned key = u_score.key(frames[sat[f]].stream, frames[sat[f]].index);
+        if (!admitted[f] || frames[sat[f]].stream != stream) continue;
+        if (record_last_b[key] + SLOT_FREE_CYCLES >= low) may_hold++;
+        if (record_last_b[key] >= high) begin
+          if (1'(expected_word(frames[sat[f]].stream, frames[sat[f]].index, 0) >> 19)) short_held++;
+          else normal_held++;
+        end
+      end
+      if (may_hold < quota_slots) sure_no_slot++;
+      else if (normal_held + (short_held + 3) / 4 >= quota_slots) sure_quota++;
+      tb_info($sformatf("stream %0d index %0d dropped between cycles %0d and %0d: %0d frames may hold a slot, %0d normal and %0d short surely do",
+                        stream, frames[sat[k]].index, low, high, may_hold, normal_held, short_held));
+    end
+    tb_info($sformatf("stream %0d: %0d satellite frames dropped, %0d surely NO_SLOT, %0d surely QUOTA, counted NO_SLOT %0d QUOTA %0d",
+                      stream, dropped, sure_no_slot, sure_quota, no_slot, quota));
+    tb_check_eq(64'(dropped), 64'(missing), $sformatf("stream %0d dropped frames against records missing", stream));
+    tb_check_eq(64'(no_slot) + 64'(quota), 64'(missing),
+                $sformatf("stream %0d NO_SLOT and QUOTA drops against frames missing", stream));
+    tb_check(32'(no_slot) >= sure_no_slot,
+             $sformatf("stream %0d: %0d NO_SLOT drops, %0d frames dropped with the stream below its quota",
+                       stream, no_slot, sure_no_slot));
+    tb_check(32'(quota) >= sure_quota,
+             $sformatf("stream %0d: %0d QUOTA drops, %0d normal frames dropped with the stream at its quota",
+                       stream, quota, sure_quota));
+  endtask
+
   // random mixes
 
   // every stream and both lanes with random modulation, length and code per
@@ -874,6 +959,8 @@
     u_mem.set_random(60, 1, 80, 1'b1);
     u_axil.max_delay = 3;
     u_sat.max_gap = 2;
+    clear_port_times();
+    port_times_watched = 1'b1;
     foreach (sat_frames[s]) sat_frames[s] = 0;
     foreach (frames[n]) begin
       if (frames[n].lane == 1) begin
@@ -901,15 +988,14 @@
       if (out_size[s] != 0) drain_stream(s, 1'b1);
       u_score.close_optional(s);
     end
+    port_times_watched = 1'b0;
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      int unsigned lost;
+      logic [31:0] no_slot;
+      logic [31:0] quota;
       if (frames_of(s) == 0) continue;
-      lost = u_score.optional_skipped[s];
-      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), data);
-      lost -= 32'(data) < lost ? 32'(data) : lost;
-      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), data);
-      lost -= 32'(data) < lost ? 32'(data) : lost;
-      tb_check_eq(64'(lost), 0, $sformatf("stream %0d satellite frames missing without a drop count", s));
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), no_slot);
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), quota);
+      check_drop_causes(s, u_score.optional_skipped[s], no_slot, quota);
       if (u_score.optional_skipped[s] != 0) begin
         tb_info($sformatf("stream %0d: %0d satellite frames dropped for want of a slot", s,
                           u_score.optional_skipped[s]));
@@ -1027,6 +1113,8 @@
     cell_read_last.delete();
     desc_posted_at.delete();
     cell_reads_watched = 1'b1;
+    clear_port_times();
+    port_times_watched = 1'b1;
     periph_offering = 1'b1;
     fork
       begin
@@ -1056,6 +1144,7 @@
       if (out_size[s] != 0) drain_stream(s, 1'b1);
       u_score.close_optional(s);
     end
+    port_times_watched = 1'b0;
 
     for (int unsigned s = 0; s < STREAMS; s++) begin
       int unsigned skipped = u_score.optional_skipped[s];
@@ -1064,8 +1153,7 @@
       read_reg(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), quota);
       tb_info($sformatf("stream %0d: %0d of %0d frames missing, NO_SLOT %0d, QUOTA %0d", s,
                         skipped, frames_of(s), no_slot, quota));
-      tb_check_eq(64'(no_slot) + 64'(quota), 64'(skipped),
-                  $sformatf("stream %0d NO_SLOT and QUOTA drops against frames missing", s));
+      check_drop_causes(s, skipped, no_slot, quota);
       for (int unsigned cause = DROP_UNMAPPED; cause < DROP_CAUSES; cause++) begin
         u_axil.reg_check(stream_reg(s, SC_DROPS + 4 * cause), 0);
       end
@@ -1087,6 +1175,87 @@
     tb_check(waited != 0, "no memory frame waited for a slot");
     tb_info($sformatf("memory: %0d read bursts, %0d write bursts", u_mem.read_bursts,
                       u_mem.write_bursts));
+    tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
+  endtask
+
+  // descriptor errors
+
+  // memory frames whose descriptor gives a wrong cell count or names a code
+  // slot with an invalid header are admitted without a cell read and end
+  // with CELL_COUNT and CODE_INVALID, which have no ERR_CAUSE bit; the frames
+  // around them and a satellite stream run on
+  task automatic test_frame_errors();
+    bit ok;
+    bit ok_memory;
+    bit ok_sat;
+    int memory[$];
+    int unsigned indices[$];
+    int unsigned error_frames = 0;
+    int unsigned rises_before;
+    logic [31:0] active;
+    logic [31:0] status1;
+    start_case("top_frame_errors", 8, ok);
+    if (!ok) return;
+    pick_frames(0, 5, memory, ok);
+    if (!ok) return;
+    foreach (memory[n]) begin
+      status1 = expected_word(0, frames[memory[n]].index, 1);
+      if (status1[19:16] == 4'd3 || status1[19:16] == 4'd4) error_frames++;
+      indices.push_back(frames[memory[n]].index);
+    end
+    tb_check_eq(64'(error_frames), 3, "CELL_COUNT and CODE_INVALID records of case top_frame_errors");
+
+    // any cause bit would raise irq_error
+    u_axil.reg_write(REG_ERR_ENABLE, 32'h7F);
+    rises_before = u_irq.error_rises;
+    cell_read_first.delete();
+    cell_read_last.delete();
+    cell_reads_watched = 1'b1;
+    expect_all();
+    fork
+      offer_lane(0, ok_memory);
+      offer_lane(1, ok_sat);
+    join
+    if (!ok_memory || !ok_sat) return;
+    collect_or_report(FRAME_CYCLES * frames.size(), ok);
+    cell_reads_watched = 1'b0;
+    if (!ok) return;
+    wait_idle(400, ok);
+
+    // cells are read for the good frames only
+    foreach (memory[n]) begin
+      status1 = expected_word(0, frames[memory[n]].index, 1);
+      if (status1[19:16] == 4'd0) begin
+        tb_check(cell_read_first.exists(memory[n]), $sformatf("memory frame %0d: no cell read", memory[n]));
+      end else begin
+        tb_check(!cell_read_first.exists(memory[n]),
+                 $sformatf("memory frame %0d with error %0d: its cells were read", memory[n], status1[19:16]));
+      end
+    end
+
+    // counters from the model's records, no drop, no error cause
+    check_record_totals(0, indices);
+    u_axil.reg_check(stream_reg(0, SC_FRAMES_IN), frames_of(0));
+    u_axil.reg_check(stream_reg(0, SC_NEXT_INDEX), frames_of(0), 32'hFFFF);
+    u_axil.reg_check(stream_reg(0, SC_DESC_RD), desc_wr[0], 32'hFFFF);
+    u_axil.reg_check(stream_reg(0, SC_STATUS), 32'h1, 32'h3);
+    check_stream_counts(1, frames_of(1), frames_of(1));
+    for (int unsigned s = 0; s < 2; s++) begin
+      for (int unsigned cause = 0; cause < DROP_CAUSES; cause++) begin
+        u_axil.reg_check(stream_reg(s, SC_DROPS + 4 * cause), 0);
+      end
+      check_stream_interrupt(s);
+    end
+    u_axil.reg_check(REG_ERR_CAUSE, 0);
+    u_axil.reg_check(REG_REFUSED_WRITES, 0);
+    tb_check_eq(64'(irq_error), 0, "irq_error after CELL_COUNT and CODE_INVALID");
+    tb_check_eq(64'(u_irq.error_rises - rises_before), 0, "irq_error rises");
+
+    // the banks of the frames hold no in-flight count once they are out
+    read_reg(REG_CODE_ACTIVE, active);
+    u_axil.reg_check(code_inflight_reg(frames[memory[0]].code_slot, 32'(active[frames[memory[0]].code_slot])), 0);
+    read_reg(REG_TABLE_ACTIVE, active);
+    u_axil.reg_check(table_inflight_reg(frames[memory[0]].table_set, 32'(active[frames[memory[0]].table_set])), 0);
     tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
   endtask
 
@@ -1151,6 +1320,7 @@
       "irq_coalesce": test_irq_coalesce();
       "stats": test_stats();
       "error_irq": test_error_irq();
+      "frame_errors": test_frame_errors();
       "random_a": test_random("a");
       "random_b": test_random("b");
       "random_c": test_random("c");

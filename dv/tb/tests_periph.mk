@@ -6,6 +6,7 @@ TOP_TESTS += \
 	irq_coalesce \
 	stats \
 	error_irq \
+	frame_errors \
 	random_a \
 	random_b \
 	random_c \
