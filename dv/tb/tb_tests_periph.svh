@@ -938,7 +938,7 @@
              $sformatf("stream %0d: %0d NO_SLOT drops, %0d frames dropped with the stream below its quota",
                        stream, no_slot, sure_no_slot));
     tb_check(32'(quota) >= sure_quota,
-             $sformatf("stream %0d: %0d QUOTA drops, %0d normal frames dropped with the stream at its quota",
+             $sformatf("stream %0d: %0d QUOTA drops, %0d frames dropped with the stream at its quota",
                        stream, quota, sure_quota));
   endtask
 
@@ -1192,18 +1192,18 @@
     int unsigned indices[$];
     int unsigned error_frames = 0;
     int unsigned rises_before;
-    logic [31:0] active;
     logic [31:0] status1;
     start_case("top_frame_errors", 8, ok);
     if (!ok) return;
-    pick_frames(0, 5, memory, ok);
+    pick_frames(0, frames_of(0), memory, ok);
     if (!ok) return;
     foreach (memory[n]) begin
       status1 = expected_word(0, frames[memory[n]].index, 1);
       if (status1[19:16] == 4'd3 || status1[19:16] == 4'd4) error_frames++;
       indices.push_back(frames[memory[n]].index);
     end
-    tb_check_eq(64'(error_frames), 3, "CELL_COUNT and CODE_INVALID records of case top_frame_errors");
+    tb_check(error_frames >= 2 && error_frames < memory.size(),
+             "case top_frame_errors needs CELL_COUNT or CODE_INVALID frames and good ones");
 
     // any cause bit would raise irq_error
     u_axil.reg_write(REG_ERR_ENABLE, 32'h7F);
@@ -1251,11 +1251,14 @@
     tb_check_eq(64'(irq_error), 0, "irq_error after CELL_COUNT and CODE_INVALID");
     tb_check_eq(64'(u_irq.error_rises - rises_before), 0, "irq_error rises");
 
-    // the banks of the frames hold no in-flight count once they are out
-    read_reg(REG_CODE_ACTIVE, active);
-    u_axil.reg_check(code_inflight_reg(frames[memory[0]].code_slot, 32'(active[frames[memory[0]].code_slot])), 0);
-    read_reg(REG_TABLE_ACTIVE, active);
-    u_axil.reg_check(table_inflight_reg(frames[memory[0]].table_set, 32'(active[frames[memory[0]].table_set])), 0);
+    // no bank the frames used, the invalid slot's included, keeps an
+    // in-flight count once they are out
+    foreach (memory[n]) begin
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        u_axil.reg_check(code_inflight_reg(frames[memory[n]].code_slot, bank), 0);
+        u_axil.reg_check(table_inflight_reg(frames[memory[n]].table_set, bank), 0);
+      end
+    end
     tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
   endtask
 

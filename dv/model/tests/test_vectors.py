@@ -45,14 +45,19 @@ def test_staged_slots_and_replays(tmp_path):
 DESCRIPTOR_CASE = {
     "seed": 5,
     "codes": {"0": "short_1_2"},
-    "tables": {"0": {"modulation": "qpsk", "style": "s2", "length": "short", "esn0_db": 6.0}},
-    "modcods": {"4": [0, 0]},
+    "tables": {
+        "0": {"modulation": "qpsk", "style": "s2", "length": "short", "esn0_db": 6.0},
+        "1": {"modulation": "16apsk", "style": "s2", "length": "short", "esn0_db": 12.0},
+    },
+    "modcods": {"4": [0, 0], "6": [0, 1]},
     "streams": {"0": {"source": "memory"}, "1": {"source": "satellite", "noise_scale": 256}},
     "frames": [
         {"stream": 0, "code": 0, "tables": 0, "modcod": 4, "esn0_db": 6.0, "cell_count": 8099},
         {"stream": 0, "code": 0, "tables": 0, "modcod": 4, "esn0_db": 6.0, "cell_count": 8103},
         {"stream": 0, "code": 0, "tables": 0, "modcod": 9, "esn0_db": 6.0, "code_slot": 5},
         {"stream": 0, "code": 0, "tables": 0, "modcod": 4, "esn0_db": 6.0},
+        {"stream": 0, "code": 0, "tables": 1, "modcod": 6, "esn0_db": 12.0, "cell_count": 4049},
+        {"stream": 0, "code": 0, "tables": 1, "modcod": 6, "esn0_db": 12.0},
     ],
 }
 
@@ -61,8 +66,8 @@ def test_descriptor_errors(tmp_path):
     vectors.generate(DESCRIPTOR_CASE, str(tmp_path), "descriptor")
     listed = [line.split() for line in open(tmp_path / "frames.txt") if not line.startswith("#")]
     # the descriptor's cell count and code slot, and that many cells in the buffer
-    assert [int(fields[7]) for fields in listed] == [8099, 8103, 8100, 8100]
-    assert [int(fields[4]) for fields in listed] == [0, 0, 5, 0]
+    assert [int(fields[7]) for fields in listed] == [8099, 8103, 8100, 8100, 4049, 4050]
+    assert [int(fields[4]) for fields in listed] == [0, 0, 5, 0, 0, 0]
     assert len(words_of(tmp_path / "cells_1.txt")) == 8103
     assert words_of(tmp_path / "cells_1.txt")[8100:] == words_of(tmp_path / "cells_1.txt")[:3]
     # CELL_COUNT, then CODE_INVALID with the unloaded header's SHORT of 0
@@ -70,8 +75,11 @@ def test_descriptor_errors(tmp_path):
         record = words_of(tmp_path / ("expect_%d.txt" % number))
         assert record == [number | (short << 19) | ((9 if error == 4 else 4) << 20), (3 << 8) | (error << 16), 0, 0]
     assert (words_of(tmp_path / "expect_3.txt")[1] >> 16) & 0xF == 0
+    # a wrong count ends the frame before the check of its unserved table set
+    assert (words_of(tmp_path / "expect_4.txt")[1] >> 16) & 0xF == 3
+    assert (words_of(tmp_path / "expect_5.txt")[1] >> 16) & 0xF == 1
     summary = open(tmp_path / "summary.txt").read()
-    assert "stream 0 frames_out 4 " in summary and "frame_errors 3" in summary
+    assert "stream 0 frames_out 6 " in summary and "frame_errors 5" in summary
 
 
 def test_descriptor_errors_memory_only(tmp_path):

@@ -39,10 +39,12 @@ then a TABLE error and a bypass frame on the memory stream),
 and `top_random_<seed>_<build>` hold 50 frames each drawn by `random_frames`
 over every stream of the small (2) or large (8) build.
 `top_frame_errors` has two memory frames whose descriptor cell count is one
-short of `N / BITS` and four past it, and one whose descriptor names a code
-slot that is never loaded. The model gives them ERROR 3 (CELL_COUNT) and
-ERROR 4 (CODE_INVALID). The second record has SHORT 0, because the header of
-a slot that was never written reads 0.
+short of `N / BITS` and four past it, one whose descriptor names a code slot
+that is never loaded, and one with a count one short and a table set that is
+not served. The model gives them ERROR 3 (CELL_COUNT), ERROR 4
+(CODE_INVALID) and ERROR 3, since the count is checked before the table set.
+The CODE_INVALID record has SHORT 0, because the header of a slot that was
+never written reads 0.
 `top_random_full_<build>` draws 16 (small) or 32 (large) frames the same way
 from three hard modes of 4096-QAM (normal rate 3/4 and 9/10, short rate 3/4,
 near their thresholds), which take 10 to 30 iterations in the model with CAP
