@@ -189,17 +189,6 @@ Missed targets
   limit of 80 but not the aim of 30 (:doc:`verification`). ``make test``
   takes most of it, led by the decoder bench's coverage build, one C++ file
   of which compiles for about 15 minutes.
-- Cover points not hit by ``make coverage``. No top-level test makes a frame
-  with a wrong cell count or an invalid code, so ``cp_error.cell_count`` and
-  ``cp_error.code_invalid`` are not reached at the top level. The cell input
-  bench checks both codes at that unit's ports. ``reset_core_traffic`` runs
-  in the coverage set, but in its Verilator run the core reset found no
-  memory read outstanding, so ``c_core_reset_busy`` was not hit there.
-
-  - ``coverage cp_error.cell_count``
-  - ``coverage cp_error.code_invalid``
-  - ``coverage c_core_reset_busy``
-
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (whole large build +9 ps, ``make
   synth-top``; whole small build +5 ps, ``make synth-top-small``; the README

@@ -207,10 +207,10 @@ from ``make test`` and the top-level tests below on the Verilator build of
 the small top from ``make test-verilator``, merges the data with
 ``verilator_coverage`` and writes ``build/coverage/report.txt``. The unit
 benches cannot reach the record, error, reset and interrupt cover points, so
-the top-level set is the shortest one that reaches each of them once, judged
-by the records and responses of each test: ``mem_qpsk``, ``bypass``,
-``error_irq``, ``modes_budget``, ``stats``, ``axi_errors``,
-``out_backpressure``, ``regs_access``, ``reset_core_traffic`` and
+the top-level set reaches each of them, judged by the records and responses
+of each test: ``mem_qpsk``, ``bypass``, ``error_irq``, ``frame_errors``,
+``modes_budget``, ``stats``, ``axi_errors``, ``out_backpressure``,
+``regs_access``, ``reset_core_traffic``, ``reset_core_reads`` and
 ``reset_sat_traffic``. A top-level test's data and verdict are kept until
 the build or the vectors change, so the ``mem_qpsk`` run of ``make
 test-verilator`` serves both targets. The report gives the lines and branches hit in
@@ -222,11 +222,16 @@ reads. A line is hit when any block that contains it ran, and a branch is
 one arm of an ``if`` or a ``case`` item.
 
 The figures below come from the ``make coverage`` step of one run of
-``.ci/run`` on a clean clone of the final tree, which ran 636 unit-bench
-checks and the ten top-level tests, all passing. Three cover points were not
-hit and are listed in :doc:`known_issues`. The bound checkers and the macro
-simulation models are excluded whole, with the reasons in
-``dv/coverage/exclusions.txt``.
+``.ci/run`` on a clean clone of the tree before ``frame_errors`` and
+``reset_core_reads`` were added, which ran 636 unit-bench checks and the ten
+top-level tests of the set then, all passing. That run left
+``cp_error.cell_count``, ``cp_error.code_invalid`` and ``c_core_reset_busy``
+unhit. The two tests were added for them, and ``make coverage-top
+COV_TOP_TESTS="frame_errors reset_core_reads"`` on the small build hit
+``cp_error.cell_count`` 3 times, ``cp_error.code_invalid`` once and
+``c_core_reset_busy`` once. The line and branch figures were not measured
+again with the two tests. The bound checkers and the macro simulation models
+are excluded whole, with the reasons in ``dv/coverage/exclusions.txt``.
 
 ========  ==================  ==================
 folder    lines               branches
