@@ -316,7 +316,8 @@
   always @(posedge clk) begin
     if (port_times_watched && m_axi_awvalid && m_axi_awready && m_axi_awaddr >= OUT_AREA) begin
       automatic int unsigned stream = int'((m_axi_awaddr - OUT_AREA) / STREAM_STRIDE);
-      automatic int unsigned position = int'((m_axi_awaddr - out_ring_base(stream)) / RECORD_BYTES);
+      automatic int unsigned position = int'((m_axi_awaddr - out_ring_base(stream)) /
+                                                 AXI_ADDR_W'(RECORD_BYTES));
       if (stream < STREAMS) begin
         write_order.push_back((stream << 16) | position);
         if (!write_first_at[stream].exists(position)) write_first_at[stream][position] = core_cycles;
@@ -346,9 +347,13 @@
     foreach (satellite[s]) begin
       logic [31:0] no_slot;
       logic [31:0] quota;
-      logic [1:0] resp;
-      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), no_slot, resp);
-      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), quota, resp);
+      logic [1:0] resp[2];
+      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_NO_SLOT), no_slot, resp[0]);
+      u_axil.reg_read(stream_reg(s, SC_DROPS + 4 * DROP_QUOTA), quota, resp[1]);
+      if (resp[0] !== RESP_OKAY || resp[1] !== RESP_OKAY) begin
+        tb_error($sformatf("stream %0d drop counter read failed", s));
+        continue;
+      end
       while (64'(slot_drop_seen_at[s].size()) < 64'(no_slot) + 64'(quota)) begin
         slot_drop_seen_at[s].push_back(core_cycles);
       end

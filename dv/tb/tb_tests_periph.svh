@@ -953,7 +953,6 @@
     bit ok_sat;
     string case_name = $sformatf("top_random_%s_%s", name, STREAMS == 8 ? "large" : "small");
     int unsigned sat_frames[STREAMS];
-    logic [31:0] data;
     start_case(case_name, 8, ok);
     if (!ok) return;
     u_mem.set_random(60, 1, 80, 1'b1);
