@@ -155,7 +155,9 @@ DESC_RD advances when the frame is admitted, and the frame index is given
 then. A descriptor read for a stream that is paused or disabled before
 admission stays in the ring. A memory frame whose code-slot header is invalid,
 or whose cell count differs from ``N / BITS``, is admitted without reading
-its cells and finished with error code CODE_INVALID or CELL_COUNT.
+its cells and finished with error code CODE_INVALID or CELL_COUNT. An invalid
+header gives CODE_INVALID whatever the cell count, since the frame length is
+then unknown.
 
 Satellite frames
 ~~~~~~~~~~~~~~~~
