@@ -15,7 +15,6 @@ MGZ_MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram_256x64 fakeram7_256x256 \
 export ADDITIONAL_LEFS = $(foreach macro,$(MGZ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MGZ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
 
 # timed for setup at the slow corner and for hold at both
 export CORNER = WC
@@ -27,11 +26,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 45% its global route overflowed on 7% of the tracks
 MGZ_UTILIZATION_mgz_bch = 25
 MGZ_DENSITY_mgz_bch = 0.35
-# the LDPC core's shifters overflowed 1.4% of the die on M6 at 45%
+# The LDPC core's global route overflowed at the signal pins of its tightly
+# packed register files: on 1.4% of the die at 45%, and still on 0.9% at 35%,
+# beside the edge-sign RAM's macros, so its macros keep wider channels.
 MGZ_UTILIZATION_mgz_ldpc = 35
 MGZ_DENSITY_mgz_ldpc = 0.50
+MGZ_HALO_mgz_ldpc = 6 6
 export CORE_UTILIZATION ?= $(or $(MGZ_UTILIZATION_$(DESIGN_NAME)),45)
 export PLACE_DENSITY ?= $(or $(MGZ_DENSITY_$(DESIGN_NAME)),0.60)
+export MACRO_PLACE_HALO = $(or $(MGZ_HALO_$(DESIGN_NAME)),2 2)
 
 # repair every failing end, with a little margin for the routed parasitics
 export TNS_END_PERCENT = 100
