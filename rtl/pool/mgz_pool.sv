@@ -178,10 +178,11 @@ module mgz_pool
   logic rb_zero_p0;
   logic rb_zero_p1;
   logic rb_zero_p2;
-  logic rb_llr_valid_p2;
-  logic rb_hd_valid_p2;
-  logic [31:0] rb_llr_data_p2;
-  logic [31:0] rb_hd_data_p2;
+  logic rb_zero_p3;
+  logic rb_llr_valid_p3;
+  logic rb_hd_valid_p3;
+  logic [31:0] rb_llr_data_p3;
+  logic [31:0] rb_hd_data_p3;
   logic ready_q;
   logic [2**STREAM_W-1:0] stream_flush;
 
@@ -549,8 +550,8 @@ module mgz_pool
       .rb_slot_p0       (rb_slot_p0),
       .rb_addr_p0       (rb_addr_p0),
       .rb_word_p0       (regs_pool_rb_req.word),
-      .rb_valid_p2      (rb_llr_valid_p2),
-      .rb_data_p2       (rb_llr_data_p2)
+      .rb_valid_p3      (rb_llr_valid_p3),
+      .rb_data_p3       (rb_llr_data_p3)
   );
 
   // hard-decision store
@@ -583,8 +584,8 @@ module mgz_pool
       .rb_slot_p0         (rb_slot_p0),
       .rb_addr_p0         (rb_addr_p0),
       .rb_word_p0         (regs_pool_rb_req.word),
-      .rb_valid_p2        (rb_hd_valid_p2),
-      .rb_data_p2         (rb_hd_data_p2)
+      .rb_valid_p3        (rb_hd_valid_p3),
+      .rb_data_p3         (rb_hd_data_p3)
   );
 
   // readback on free cycles; an address outside the store reads 0
@@ -604,15 +605,17 @@ module mgz_pool
     if (!rst_n) begin
       rb_zero_p1 <= 1'b0;
       rb_zero_p2 <= 1'b0;
+      rb_zero_p3 <= 1'b0;
     end else begin
       rb_zero_p1 <= rb_zero_p0;
       rb_zero_p2 <= rb_zero_p1;
+      rb_zero_p3 <= rb_zero_p2;
     end
   end
 
-  assign pool_regs_rb_rvalid = rb_zero_p2 || rb_llr_valid_p2 || rb_hd_valid_p2;
-  assign pool_regs_rb_rdata = rb_llr_valid_p2 ? rb_llr_data_p2 :
-      rb_hd_valid_p2 ? rb_hd_data_p2 : '0;
+  assign pool_regs_rb_rvalid = rb_zero_p3 || rb_llr_valid_p3 || rb_hd_valid_p3;
+  assign pool_regs_rb_rdata = rb_llr_valid_p3 ? rb_llr_data_p3 :
+      rb_hd_valid_p3 ? rb_hd_data_p3 : '0;
 
   // busy and idle
   always_ff @(posedge clk or negedge rst_n) begin

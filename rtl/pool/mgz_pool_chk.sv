@@ -50,6 +50,11 @@ module mgz_pool_chk
     input logic regs_pool_rb_valid,
     input mgz_readback_req_t regs_pool_rb_req,
     input logic pool_regs_rb_ready,
+    input logic pool_regs_rb_rvalid,
+    input logic bch_pool_hd_rd_valid,
+    input logic rb_zero_p3,
+    input logic rb_llr_valid_p3,
+    input logic rb_hd_valid_p3,
     input logic [SUBSLOTS-1:0][2:0] sub_state_q,
     input mgz_frame_t [SUBSLOTS-1:0] sub_frame_q,
     input logic alloc_grant_p0,
@@ -112,6 +117,8 @@ module mgz_pool_chk
   logic [2:0] hd_state;
   logic [2:0] release_state;
   logic same_slot_write;
+  logic readback_taken;
+  logic [2:0] readback_sources;
   logic [STREAM_W-1:0] seq_stream;
   logic [STREAM_W-1:0] bch_stream;
   logic [STREAM_W-1:0] out_stream;
@@ -285,6 +292,23 @@ module mgz_pool_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_pool_rb_valid && pool_regs_rb_ready && !regs_pool_rb_req.hard_decisions |->
       !seq_pool_ft_valid);
+  a_readback_hd_free_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_pool_rb_valid && pool_regs_rb_ready && regs_pool_rb_req.hard_decisions |->
+      !bch_pool_hd_rd_valid);
+
+  // readback answers, three cycles after the request is taken
+  assign readback_taken   = regs_pool_rb_valid && pool_regs_rb_ready;
+  assign readback_sources = {rb_zero_p3, rb_llr_valid_p3, rb_hd_valid_p3};
+
+  a_readback_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) readback_taken |-> ##3 pool_regs_rb_rvalid);
+  a_readback_answer_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_regs_rb_rvalid |-> $past(
+      readback_taken, 3
+  ));
+  a_readback_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(readback_sources));
   a_release_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) release_pulse == $past(release_valid_p0));
   a_release_drained :

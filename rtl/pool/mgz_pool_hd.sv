@@ -23,21 +23,24 @@ module mgz_pool_hd
     input logic [SLOT_W-1:0] rb_slot_p0,
     input logic [ADDR_W-1:0] rb_addr_p0,
     input logic [WORD_W-1:0] rb_word_p0,
-    output logic rb_valid_p2,
-    output logic [31:0] rb_data_p2
+    output logic rb_valid_p3,
+    output logic [31:0] rb_data_p3
 );
 
   logic [HD_WORDS-1:0][BANK_BITS-1:0] write_split;
   logic [SLOTS-1:0][HD_WORDS-1:0][BANK_BITS-1:0] bank_rdata;
   logic [SLOTS-1:0][CIRC_SIZE-1:0] slot_rdata;
   logic [CIRC_SIZE-1:0] read_word_p1;
-  logic [RB_WORDS*32-1:0] rb_padded_p1;
-  logic [31:0] rb_bits_p1;
+  logic [CIRC_SIZE-1:0] read_group_p2;
+  logic [RB_WORDS*32-1:0] rb_padded_p2;
+  logic [31:0] rb_bits_p2;
 
   logic rd_valid_p1;
   logic rb_valid_p1;
+  logic rb_valid_p2;
   logic [SLOT_W-1:0] read_slot_p1;
   logic [WORD_W-1:0] rb_word_p1;
+  logic [WORD_W-1:0] rb_word_p2;
 
   // lane l sits in bank l mod 4, bit l div 4
   always_comb begin
@@ -81,10 +84,12 @@ module mgz_pool_hd
       rd_valid_p1 <= 1'b0;
       rb_valid_p1 <= 1'b0;
       rb_valid_p2 <= 1'b0;
+      rb_valid_p3 <= 1'b0;
     end else begin
       rd_valid_p1 <= rd_valid_p0;
       rb_valid_p1 <= rb_valid_p0;
       rb_valid_p2 <= rb_valid_p1;
+      rb_valid_p3 <= rb_valid_p2;
     end
   end
 
@@ -97,25 +102,36 @@ module mgz_pool_hd
     end
   end
 
+  // slot select, stage 1
   assign read_word_p1 = slot_rdata[read_slot_p1];
-  assign rb_padded_p1 = (RB_WORDS * 32)'(read_word_p1);
 
-  // readback word: lanes 32 * WORD to 32 * WORD + 31, zero past lane 359
+  // A readback reuses the BCH read's group register. The pool never starts
+  // both reads in one cycle, and the BCH unit takes its group in stage 2 only.
+  always_ff @(posedge clk) begin
+    if (rd_valid_p1 || rb_valid_p1) begin
+      read_group_p2 <= read_word_p1;
+    end
+    if (rb_valid_p1) begin
+      rb_word_p2 <= rb_word_p1;
+    end
+  end
+
+  assign pool_bch_hd_rd_data = read_group_p2;
+  assign rb_padded_p2 = (RB_WORDS * 32)'(read_group_p2);
+
+  // readback word, stage 2: lanes 32 * WORD to 32 * WORD + 31, zero past lane 359
   always_comb begin
-    rb_bits_p1 = '0;
+    rb_bits_p2 = '0;
     for (int w = 0; w < RB_WORDS; w++) begin
-      if (32'(rb_word_p1) == w) begin
-        rb_bits_p1 = rb_padded_p1[w*32+:32];
+      if (32'(rb_word_p2) == w) begin
+        rb_bits_p2 = rb_padded_p2[w*32+:32];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_valid_p1) begin
-      pool_bch_hd_rd_data <= read_word_p1;
-    end
-    if (rb_valid_p1) begin
-      rb_data_p2 <= rb_bits_p1;
+    if (rb_valid_p2) begin
+      rb_data_p3 <= rb_bits_p2;
     end
   end
 

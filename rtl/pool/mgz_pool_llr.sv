@@ -25,20 +25,23 @@ module mgz_pool_llr
     input logic [SLOT_W-1:0] rb_slot_p0,
     input logic [ADDR_W-1:0] rb_addr_p0,
     input logic [WORD_W-1:0] rb_word_p0,
-    output logic rb_valid_p2,
-    output logic [31:0] rb_data_p2
+    output logic rb_valid_p3,
+    output logic [31:0] rb_data_p3
 );
 
   logic [SLOTS-1:0][CHUNKS_PER_GROUP-1:0][CHUNK_BITS-1:0] bank_rdata;
   logic [SLOTS-1:0][GROUP_BITS-1:0] slot_rdata;
   logic [GROUP_BITS-1:0] read_word_p1;
+  logic [GROUP_BITS-1:0] read_group_p2;
 
   logic ft_valid_p1;
   logic rb_valid_p1;
+  logic rb_valid_p2;
   logic [SLOT_W-1:0] read_slot_p1;
   logic [WORD_W-1:0] rb_word_p1;
-  logic [RB_LANES*LLR_W-1:0] rb_lanes_p1;
-  logic [RB_WORDS-1:0][RB_LANES*LLR_W-1:0] rb_words_p1;
+  logic [WORD_W-1:0] rb_word_p2;
+  logic [RB_LANES*LLR_W-1:0] rb_lanes_p2;
+  logic [RB_WORDS-1:0][RB_LANES*LLR_W-1:0] rb_words_p2;
 
   // banks, one chunk of every group each
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -79,10 +82,12 @@ module mgz_pool_llr
       ft_valid_p1 <= 1'b0;
       rb_valid_p1 <= 1'b0;
       rb_valid_p2 <= 1'b0;
+      rb_valid_p3 <= 1'b0;
     end else begin
       ft_valid_p1 <= ft_valid_p0;
       rb_valid_p1 <= rb_valid_p0;
       rb_valid_p2 <= rb_valid_p1;
+      rb_valid_p3 <= rb_valid_p2;
     end
   end
 
@@ -95,26 +100,37 @@ module mgz_pool_llr
     end
   end
 
+  // slot select, stage 1
   assign read_word_p1 = slot_rdata[read_slot_p1];
 
-  // readback word: lanes 5 * WORD to 5 * WORD + 4, zero past the group
-  assign rb_words_p1  = read_word_p1;
+  // A readback reuses the first-touch group register. The pool never starts
+  // both reads in one cycle, and the decoder takes its group in stage 2 only.
+  always_ff @(posedge clk) begin
+    if (ft_valid_p1 || rb_valid_p1) begin
+      read_group_p2 <= read_word_p1;
+    end
+    if (rb_valid_p1) begin
+      rb_word_p2 <= rb_word_p1;
+    end
+  end
+
+  assign pool_ldpc_ft_data = read_group_p2;
+
+  // readback word, stage 2: lanes 5 * WORD to 5 * WORD + 4, zero past the group
+  assign rb_words_p2 = read_group_p2;
 
   always_comb begin
-    rb_lanes_p1 = '0;
+    rb_lanes_p2 = '0;
     for (int w = 0; w < RB_WORDS; w++) begin
-      if (32'(rb_word_p1) == w) begin
-        rb_lanes_p1 = rb_words_p1[w];
+      if (32'(rb_word_p2) == w) begin
+        rb_lanes_p2 = rb_words_p2[w];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ft_valid_p1) begin
-      pool_ldpc_ft_data <= read_word_p1;
-    end
-    if (rb_valid_p1) begin
-      rb_data_p2 <= 32'(rb_lanes_p1);
+    if (rb_valid_p2) begin
+      rb_data_p3 <= 32'(rb_lanes_p2);
     end
   end
 

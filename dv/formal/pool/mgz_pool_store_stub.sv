@@ -28,13 +28,13 @@ module mgz_pool_llr
     input  logic [    SLOT_W-1:0] rb_slot_p0,
     input  logic [    ADDR_W-1:0] rb_addr_p0,
     input  logic [    WORD_W-1:0] rb_word_p0,
-    output logic                  rb_valid_p2,
-    output logic [          31:0] rb_data_p2
+    output logic                  rb_valid_p3,
+    output logic [          31:0] rb_data_p3
 );
 
   assign pool_ldpc_ft_data = '0;
-  assign rb_valid_p2 = 1'b0;
-  assign rb_data_p2 = '0;
+  assign rb_valid_p3 = 1'b0;
+  assign rb_data_p3 = '0;
 
 endmodule
 
@@ -61,12 +61,12 @@ module mgz_pool_hd
     input  logic [   SLOT_W-1:0] rb_slot_p0,
     input  logic [   ADDR_W-1:0] rb_addr_p0,
     input  logic [   WORD_W-1:0] rb_word_p0,
-    output logic                 rb_valid_p2,
-    output logic [         31:0] rb_data_p2
+    output logic                 rb_valid_p3,
+    output logic [         31:0] rb_data_p3
 );
 
   assign pool_bch_hd_rd_data = '0;
-  assign rb_valid_p2 = 1'b0;
-  assign rb_data_p2 = '0;
+  assign rb_valid_p3 = 1'b0;
+  assign rb_data_p3 = '0;
 
 endmodule

@@ -224,7 +224,7 @@ task automatic readback(input mgz_readback_req_t request, output logic [31:0] da
   @(negedge clk);
   rb_valid = 0;
   do @(posedge clk); while (!rb_rvalid);
-  if (cycle - accepted != 2)
+  if (cycle - accepted != 3)
     fail($sformatf("readback answered after %0d cycles", cycle - accepted));
   data = rb_rdata;
   @(negedge clk);
