@@ -113,8 +113,20 @@ module mgz_pool
   logic [SUBSLOT_W-1:0] alloc_subslot_p0;
   logic alloc_slot_free;
 
-  // chunk queue
-  mgz_chunk_t [CHUNK_DEPTH-1:0] chunk_q;
+  // chunk queue, its tag (kind and subslot) apart from the body
+  typedef struct packed {
+    mgz_chunk_e kind;
+    logic [SUBSLOT_W-1:0] subslot;
+  } chunk_tag_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [CHUNK_W-1:0] chunk;
+    logic [CHUNK_LANES*LLR_W-1:0] data;
+  } chunk_body_t;
+
+  chunk_tag_t [CHUNK_DEPTH-1:0] chunk_tag_q;
+  chunk_body_t [CHUNK_DEPTH-1:0] chunk_body_q;
   logic chunk_wr_ptr_q;
   logic chunk_rd_ptr_q;
   logic [1:0] chunk_count_q;
@@ -228,7 +240,13 @@ module mgz_pool
   // chunk queue
   assign pool_bitdi_ready = ready_q && chunk_count_q != 2'(CHUNK_DEPTH);
   assign chunk_push_p0 = bitdi_pool_valid && pool_bitdi_ready;
-  assign chunk_head = chunk_q[chunk_rd_ptr_q];
+  assign chunk_head = '{
+          kind: chunk_tag_q[chunk_rd_ptr_q].kind,
+          subslot: chunk_tag_q[chunk_rd_ptr_q].subslot,
+          group: chunk_body_q[chunk_rd_ptr_q].group,
+          chunk: chunk_body_q[chunk_rd_ptr_q].chunk,
+          data: chunk_body_q[chunk_rd_ptr_q].data
+      };
   assign chunk_head_valid = chunk_count_q != '0;
 
   // a first-touch read holds a chunk write to the same slot
@@ -260,9 +278,27 @@ module mgz_pool
     end
   end
 
+  // Queue entries that name a subslot are reset, although every use is gated
+  // by a count or valid. Gate-level models of the subslot state logic
+  // otherwise turn an unwritten entry into an unknown state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_tag_q <= '0;
+    end else if (chunk_push_p0) begin
+      chunk_tag_q[chunk_wr_ptr_q] <= '{
+          kind: bitdi_pool_chunk.kind,
+          subslot: bitdi_pool_chunk.subslot
+      };
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (chunk_push_p0) begin
-      chunk_q[chunk_wr_ptr_q] <= bitdi_pool_chunk;
+      chunk_body_q[chunk_wr_ptr_q] <= '{
+          group: bitdi_pool_chunk.group,
+          chunk: bitdi_pool_chunk.chunk,
+          data: bitdi_pool_chunk.data
+      };
     end
   end
 
@@ -298,8 +334,10 @@ module mgz_pool
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (decode_push_p0) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_q <= '0;
+    end else if (decode_push_p0) begin
       decode_q[decode_wr_q] <= SUB_IDX_W'(chunk_head.subslot);
     end
   end
@@ -345,8 +383,10 @@ module mgz_pool
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (order_push_p0) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q <= '0;
+    end else if (order_push_p0) begin
       order_q[order_wr_q] <= decode_head;
     end
   end
@@ -403,8 +443,10 @@ module mgz_pool
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (order_pop_p0 && done_valid_q[done_push_stream]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_next_q <= '0;
+    end else if (order_pop_p0 && done_valid_q[done_push_stream]) begin
       done_next_q[done_tail_q[done_push_stream]] <= order_head;
     end
   end
