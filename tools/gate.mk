@@ -27,13 +27,11 @@ gate-check: synth-check-platform
 gate-reset: gate-check
 	@$(call tb_run,$(GATE_RUN),$(TOP_SIM_SEED),$(GATE_DIR)/logs,) reset_outputs_known
 
-# one frame test on the netlist, its flops started from random values as in
-# the RTL runs. From unknown flops the cell models' and-or gates carry the
-# pool's unwritten chunk queue into its subslot state, which the RTL and the
-# silicon never do.
-GATE_STATE_SEED ?= 1
+# one frame test on the netlist, every flop and macro word unknown at the
+# start; GATE_START=random:N starts the flops from random values instead
+GATE_START ?=
 
 gate-sim: gate-check tb-vectors
-	@$(call tb_run,$(GATE_RUN) -initreg random:$(GATE_STATE_SEED),$(TOP_SIM_SEED),$(GATE_DIR)/logs,) mem_qpsk
+	@$(call tb_run,$(GATE_RUN)$(if $(GATE_START), -initreg $(GATE_START)),$(TOP_SIM_SEED),$(GATE_DIR)/logs,) mem_qpsk
 
 gate-reset gate-sim: TB_TIMEOUT = $(GATE_TIMEOUT)
