@@ -152,12 +152,6 @@ These do not fail a test today.
   wrappers only, so the macro models are simulated in the whole design by
   the four tests of ``make test-top-macros`` and ``make
   test-top-macros-large`` alone.
-- ``make gate-sim`` starts the netlist's flops from random values. From
-  unknown flops ``mem_qpsk`` fails on the netlist, because the cell models
-  carry the pool's unwritten chunk queue into a subslot state and from there
-  into ``m_axi_arvalid``, where the RTL keeps the state (see
-  :doc:`verification`). Resetting the chunk queue's subslot and kind fields
-  may remove it, which was not tried.
 
 Missed targets
 --------------
@@ -259,7 +253,12 @@ flow's global-route report, worst over both corners.
   tree synthesis the slow corner misses setup by 325 ps (TNS -140,223 ps),
   from ``chunk_rd_ptr_q`` to the output ``pool_regs_rb_ready``, and the
   register path from ``u_llr.read_slot_p1`` to ``u_llr.rb_data_p2`` (the
-  slot and word choice of a readback behind the macros) by 192 ps. Hold misses by 692 ps (TNS -676,325 ps), from the input
+  slot and word choice of a readback behind the macros) by 192 ps. That
+  readback now takes three cycles: the slot select fills the group register
+  that the first-touch read already uses, and the word choice has a cycle of
+  its own. In the netlist of ``make synth-pool`` the worst ideal-clock
+  slacks into the two stages are 1,202 ps and 1,298 ps, where the single
+  stage had 814 ps. The layout was not run again. Hold misses by 692 ps (TNS -676,325 ps), from the input
   ``cellin_pool_alloc_req[157]`` to ``sub_frame_q[640]``. The clock tree
   reaches the registers about 0.98 ns after the clock port, and the port
   delays are timed against the clock at the port, so the port paths lose

@@ -392,27 +392,23 @@ outputs of every port (``s_axil_awready``, ``s_axil_wready``,
 resets are released and on every satellite clock edge for ``s_axis_tready``.
 A netlist copy with an unknown value planted on ``irq_error`` fails it.
 
-``make gate-sim`` runs ``mem_qpsk`` on the netlist with every flop started
-from a random value, as the RTL runs
-start from a random state. Started from unknown flops instead, the run fails:
-about 4,360 cycles in, shortly after the first frame is posted,
-``m_axi_arvalid`` turns unknown. The pool's two-entry chunk queue holds
-unknown data until the bit deinterleaver writes it, and the subslot field of
-its head selects the subslot state that an end-of-frame chunk updates. The
-RTL uses that select only together with the head's valid, which is low, so
-for every value of the unknown bits the netlist keeps the subslot state. The
-cell models, which evaluate the synthesized and-or cells one at a time, give
-an unknown state instead, and it reaches the cell input's ring reader
-through the pool's room signal. The netlist was not proved equal to the RTL,
-so this rests on the RTL's four-state run of ``mem_qpsk``, which passes, and
-on the random-start run above.
+``make gate-sim`` runs ``mem_qpsk`` on the netlist, with every flop and
+every macro word unknown at the start as in ``make gate-reset``
+(``GATE_START=random:N`` starts the flops from random values instead, as the
+RTL runs do). For this the pool resets its subslot queues: the chunk queue's
+kind and subslot, the decode and order queues and the links of the
+per-stream done lists. The RTL uses their entries only together with a count
+or a valid, but the cell models evaluate the synthesized and-or cells one at
+a time, so an unwritten entry made a subslot state unknown as soon as the
+first frame was granted, and from there the pool's room signal made
+``m_axi_arvalid`` unknown. The netlist was not proved equal to the RTL.
 
 =====================  ======================================  ==========
 run                    result                                  wall time
 =====================  ======================================  ==========
-``make gate-reset``    pass, 4,018 core cycles checked         5 s
-``make gate-sim``      pass, 753 checks in 162,924 cycles      6 min
+``make gate-reset``    pass, 4,017 core cycles checked         5 s
+``make gate-sim``      pass, 753 checks in 162,924 cycles      10 min
 =====================  ======================================  ==========
 
-The netlist run was made on the RTL of this release with the RAM wrappers'
-read data registers, synthesized at 662,972 cells and 126,442 flops.
+Both runs were made on the RTL of this release, synthesized at 723,115 cells
+and 142,822 flops.
