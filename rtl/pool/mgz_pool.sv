@@ -278,8 +278,8 @@ module mgz_pool
     end
   end
 
-  // Queue entries that name a subslot are reset, although every use is gated
-  // by a count or valid. Gate-level models of the subslot state logic
+  // Queue entries that name a subslot are reset, although the logic never acts
+  // on one before it is written. Gate-level models of the subslot state logic
   // otherwise turn an unwritten entry into an unknown state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
