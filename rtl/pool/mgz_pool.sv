@@ -113,8 +113,20 @@ module mgz_pool
   logic [SUBSLOT_W-1:0] alloc_subslot_p0;
   logic alloc_slot_free;
 
-  // chunk queue
-  mgz_chunk_t [CHUNK_DEPTH-1:0] chunk_q;
+  // chunk queue, its tag (kind and subslot) apart from the body
+  typedef struct packed {
+    mgz_chunk_e kind;
+    logic [SUBSLOT_W-1:0] subslot;
+  } chunk_tag_t;
+
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [CHUNK_W-1:0] chunk;
+    logic [CHUNK_LANES*LLR_W-1:0] data;
+  } chunk_body_t;
+
+  chunk_tag_t [CHUNK_DEPTH-1:0] chunk_tag_q;
+  chunk_body_t [CHUNK_DEPTH-1:0] chunk_body_q;
   logic chunk_wr_ptr_q;
   logic chunk_rd_ptr_q;
   logic [1:0] chunk_count_q;
@@ -178,10 +190,11 @@ module mgz_pool
   logic rb_zero_p0;
   logic rb_zero_p1;
   logic rb_zero_p2;
-  logic rb_llr_valid_p2;
-  logic rb_hd_valid_p2;
-  logic [31:0] rb_llr_data_p2;
-  logic [31:0] rb_hd_data_p2;
+  logic rb_zero_p3;
+  logic rb_llr_valid_p3;
+  logic rb_hd_valid_p3;
+  logic [31:0] rb_llr_data_p3;
+  logic [31:0] rb_hd_data_p3;
   logic ready_q;
   logic [2**STREAM_W-1:0] stream_flush;
 
@@ -227,7 +240,13 @@ module mgz_pool
   // chunk queue
   assign pool_bitdi_ready = ready_q && chunk_count_q != 2'(CHUNK_DEPTH);
   assign chunk_push_p0 = bitdi_pool_valid && pool_bitdi_ready;
-  assign chunk_head = chunk_q[chunk_rd_ptr_q];
+  assign chunk_head = '{
+          kind: chunk_tag_q[chunk_rd_ptr_q].kind,
+          subslot: chunk_tag_q[chunk_rd_ptr_q].subslot,
+          group: chunk_body_q[chunk_rd_ptr_q].group,
+          chunk: chunk_body_q[chunk_rd_ptr_q].chunk,
+          data: chunk_body_q[chunk_rd_ptr_q].data
+      };
   assign chunk_head_valid = chunk_count_q != '0;
 
   // a first-touch read holds a chunk write to the same slot
@@ -259,9 +278,27 @@ module mgz_pool
     end
   end
 
+  // Queue entries that name a subslot are reset, although the logic never acts
+  // on one before it is written. Gate-level models of the subslot state logic
+  // otherwise turn an unwritten entry into an unknown state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_tag_q <= '0;
+    end else if (chunk_push_p0) begin
+      chunk_tag_q[chunk_wr_ptr_q] <= '{
+          kind: bitdi_pool_chunk.kind,
+          subslot: bitdi_pool_chunk.subslot
+      };
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (chunk_push_p0) begin
-      chunk_q[chunk_wr_ptr_q] <= bitdi_pool_chunk;
+      chunk_body_q[chunk_wr_ptr_q] <= '{
+          group: bitdi_pool_chunk.group,
+          chunk: bitdi_pool_chunk.chunk,
+          data: bitdi_pool_chunk.data
+      };
     end
   end
 
@@ -297,8 +334,10 @@ module mgz_pool
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (decode_push_p0) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_q <= '0;
+    end else if (decode_push_p0) begin
       decode_q[decode_wr_q] <= SUB_IDX_W'(chunk_head.subslot);
     end
   end
@@ -344,8 +383,10 @@ module mgz_pool
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (order_push_p0) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q <= '0;
+    end else if (order_push_p0) begin
       order_q[order_wr_q] <= decode_head;
     end
   end
@@ -402,8 +443,10 @@ module mgz_pool
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (order_pop_p0 && done_valid_q[done_push_stream]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_next_q <= '0;
+    end else if (order_pop_p0 && done_valid_q[done_push_stream]) begin
       done_next_q[done_tail_q[done_push_stream]] <= order_head;
     end
   end
@@ -549,8 +592,8 @@ module mgz_pool
       .rb_slot_p0       (rb_slot_p0),
       .rb_addr_p0       (rb_addr_p0),
       .rb_word_p0       (regs_pool_rb_req.word),
-      .rb_valid_p2      (rb_llr_valid_p2),
-      .rb_data_p2       (rb_llr_data_p2)
+      .rb_valid_p3      (rb_llr_valid_p3),
+      .rb_data_p3       (rb_llr_data_p3)
   );
 
   // hard-decision store
@@ -583,8 +626,8 @@ module mgz_pool
       .rb_slot_p0         (rb_slot_p0),
       .rb_addr_p0         (rb_addr_p0),
       .rb_word_p0         (regs_pool_rb_req.word),
-      .rb_valid_p2        (rb_hd_valid_p2),
-      .rb_data_p2         (rb_hd_data_p2)
+      .rb_valid_p3        (rb_hd_valid_p3),
+      .rb_data_p3         (rb_hd_data_p3)
   );
 
   // readback on free cycles; an address outside the store reads 0
@@ -604,15 +647,17 @@ module mgz_pool
     if (!rst_n) begin
       rb_zero_p1 <= 1'b0;
       rb_zero_p2 <= 1'b0;
+      rb_zero_p3 <= 1'b0;
     end else begin
       rb_zero_p1 <= rb_zero_p0;
       rb_zero_p2 <= rb_zero_p1;
+      rb_zero_p3 <= rb_zero_p2;
     end
   end
 
-  assign pool_regs_rb_rvalid = rb_zero_p2 || rb_llr_valid_p2 || rb_hd_valid_p2;
-  assign pool_regs_rb_rdata = rb_llr_valid_p2 ? rb_llr_data_p2 :
-      rb_hd_valid_p2 ? rb_hd_data_p2 : '0;
+  assign pool_regs_rb_rvalid = rb_zero_p3 || rb_llr_valid_p3 || rb_hd_valid_p3;
+  assign pool_regs_rb_rdata = rb_llr_valid_p3 ? rb_llr_data_p3 :
+      rb_hd_valid_p3 ? rb_hd_data_p3 : '0;
 
   // busy and idle
   always_ff @(posedge clk or negedge rst_n) begin
