@@ -26,6 +26,8 @@ SHADOW_AFTER_RESET = 1
 # code slots and table sets from 32 up are staged: the register script leaves
 # them out, and a testbench loads one into slot (or set) number mod 32
 STAGED = 32
+# satellite drop causes (doc/interface.rst, stream context)
+DROP_UNMAPPED = 2
 
 
 def header_words(code, desc_base):
@@ -175,6 +177,25 @@ class Case:
                 item.replay_counts = list(range(*spec["replay"])) if "replay" in spec else []
                 yield item, descriptor_slot, spec["tables"], data
 
+    def sat_drop(self, item):
+        """The drop cause that the MODCOD map gives a satellite frame, or None
+        when the map admits it: an invalid entry, an entry naming a code slot
+        that the case never loads, or a table set that is not loaded or whose
+        BITS is outside 2 to 12 or does not divide N, is UNMAPPED."""
+        if item.lane != frame.LANE_SAT:
+            return None
+        entry = self.modcods.get(item.modcod)
+        if entry is None:
+            return DROP_UNMAPPED
+        slot, table = entry
+        code = self.slots.get(slot)
+        ts = self.tables.get(table)
+        if code is None or ts is None:
+            return DROP_UNMAPPED
+        if not 2 <= ts.bits <= 12 or code.n % ts.bits:
+            return DROP_UNMAPPED
+        return None
+
     def run(self, item, slot):
         return frame.run(item, self.bch.get(slot), self.plans.get(slot))
 
@@ -231,14 +252,23 @@ def generate(case, outdir, name="case"):
     built.write_loads(outdir, name)
     frames_out = Writer(os.path.join(outdir, "frames.txt"), "%s frame list" % name)
     frames_out.comment("stream lane index modcod code_slot table_set noise_scale cells")
+    drops_out = Writer(os.path.join(outdir, "drops.txt"), "%s satellite frames the MODCOD map drops" % name)
+    drops_out.comment("frame stream index modcod code_slot table_set cause")
     summary = []
     iterations = {}
     records = {}
     for number, (item, slot, table, data) in enumerate(built.frames()):
         outcome = built.run(item, slot)
-        iterations.setdefault((item.code.name, item.code.circulants), []).append(outcome.iterations)
         record = frame.record_words(item, outcome)
-        records.setdefault(item.stream, []).append(record)
+        # a dropped frame spends its index and writes no record; its expect
+        # file keeps the record it would have had
+        cause = built.sat_drop(item)
+        if cause is None:
+            iterations.setdefault((item.code.name, item.code.circulants), []).append(outcome.iterations)
+            records.setdefault(item.stream, []).append(record)
+        else:
+            entry = built.modcods.get(item.modcod, (0, 0))
+            drops_out.line("%d %d %d %d %d %d %d" % (number, item.stream, item.index, item.modcod, entry[0], entry[1], cause))
         converged = not item.bypass and not outcome.bch_fail and outcome.stop == ldpc.STOP_CONVERGED
         errors = int((outcome.payload != data).sum()) if converged else -1
         frames_out.line(
@@ -268,6 +298,9 @@ def generate(case, outdir, name="case"):
             title + ", decoder hard decisions, 32 bits a word",
             (hard.reshape(-1, 32).astype(np.int64) << np.arange(32)).sum(axis=1),
         )
+        if cause is not None:
+            summary.append("frame %d stream %d index %d modcod %d: dropped, cause %d" % (number, item.stream, item.index, item.modcod, cause))
+            continue
         summary.append(
             "frame %d stream %d index %d %s %s ns %d: iterations %d stop %d bch %d fail %d error %d payload errors %d"
             % (
@@ -286,6 +319,7 @@ def generate(case, outdir, name="case"):
             )
         )
     frames_out.close()
+    drops_out.close()
     summary += counter_lines(records)
     summary += total_lines(iterations)
     with open(os.path.join(outdir, "summary.txt"), "w") as handle:

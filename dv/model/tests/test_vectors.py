@@ -89,3 +89,63 @@ def test_descriptor_errors_memory_only(tmp_path):
     except ValueError:
         return
     raise AssertionError("a satellite frame took a descriptor cell count")
+
+
+def test_invalid_header_with_wrong_count(tmp_path):
+    # an invalid header wins over a wrong cell count, short or long
+    case = dict(
+        DESCRIPTOR_CASE,
+        frames=[
+            {"stream": 0, "code": 0, "tables": 0, "modcod": 9, "esn0_db": 6.0, "code_slot": 5, "cell_count": 8099},
+            {"stream": 0, "code": 0, "tables": 0, "modcod": 9, "esn0_db": 6.0, "code_slot": 6, "cell_count": 8103},
+            {"stream": 0, "code": 0, "tables": 0, "modcod": 4, "esn0_db": 6.0},
+        ],
+    )
+    vectors.generate(case, str(tmp_path), "invalid")
+    listed = [line.split() for line in open(tmp_path / "frames.txt") if not line.startswith("#")]
+    assert [int(fields[7]) for fields in listed] == [8099, 8103, 8100]
+    assert [int(fields[4]) for fields in listed] == [5, 6, 0]
+    for number in (0, 1):
+        record = words_of(tmp_path / ("expect_%d.txt" % number))
+        assert record == [number | (9 << 20), (3 << 8) | (4 << 16), 0, 0]
+    assert (words_of(tmp_path / "expect_2.txt")[1] >> 16) & 0xF == 0
+
+
+SAT_CASE = {
+    "seed": 7,
+    "codes": {"0": "short_9_10"},
+    "tables": {"0": {"modulation": "8psk", "style": "s2", "length": "short", "esn0_db": 12.0}},
+    "modcods": {"20": [0, 0], "21": [9, 0]},
+    "streams": {"1": {"source": "satellite"}},
+    "frames": [
+        {"stream": 1, "code": 0, "tables": 0, "modcod": 20, "esn0_db": 12.0},
+        {"stream": 1, "code": 0, "tables": 0, "modcod": 21, "esn0_db": 12.0},
+        {"stream": 1, "code": 0, "tables": 0, "modcod": 22, "esn0_db": 12.0},
+        {"stream": 1, "code": 0, "tables": 0, "modcod": 20, "esn0_db": 12.0},
+    ],
+}
+
+
+def test_satellite_unmapped(tmp_path):
+    vectors.generate(SAT_CASE, str(tmp_path), "unmapped")
+    regs = dict(line.split() for line in open(tmp_path / "regs.txt") if not line.startswith("#"))
+    # the entry is valid and names slot 9, whose header is never written
+    assert int(regs["%05x" % (vectors.REG_MODCOD + 4 * 21)], 16) == 9 | (1 << 31)
+    assert not any(vectors.REG_CODE_HDR + 64 * 9 <= int(a, 16) < vectors.REG_CODE_HDR + 64 * 10 for a in regs)
+    drops = [[int(v) for v in line.split()] for line in open(tmp_path / "drops.txt") if not line.startswith("#")]
+    # a valid entry with an invalid header and a missing entry, both UNMAPPED,
+    # each spending its index
+    assert drops == [[1, 1, 1, 21, 9, 0, vectors.DROP_UNMAPPED], [2, 1, 2, 22, 0, 0, vectors.DROP_UNMAPPED]]
+    listed = [line.split() for line in open(tmp_path / "frames.txt") if not line.startswith("#")]
+    assert [int(fields[2]) for fields in listed] == [0, 1, 2, 3]
+    summary = open(tmp_path / "summary.txt").read()
+    assert "stream 1 frames_out 2 " in summary
+    assert "frame 1 stream 1 index 1 modcod 21: dropped, cause 2" in summary
+
+
+def test_satellite_table_set_unloaded(tmp_path):
+    # a table set that is never written has BITS 0
+    case = dict(SAT_CASE, frames=SAT_CASE["frames"][:1], modcods={"20": [0, 3]})
+    vectors.generate(case, str(tmp_path), "tables")
+    drops = [line.split() for line in open(tmp_path / "drops.txt") if not line.startswith("#")]
+    assert drops == [["0", "1", "0", "20", "0", "3", str(vectors.DROP_UNMAPPED)]]

@@ -44,7 +44,14 @@ that is never loaded, and one with a count one short and a table set that is
 not served. The model gives them ERROR 3 (CELL_COUNT), ERROR 4
 (CODE_INVALID) and ERROR 3, since the count is checked before the table set.
 The CODE_INVALID record has SHORT 0, because the header of a slot that was
-never written reads 0.
+never written reads 0. Two more frames name a never-loaded slot and also
+carry a count one short of and four past `N / BITS`. The model gives them
+CODE_INVALID, because an invalid header leaves the frame length unknown, and
+a good frame follows them.
+`top_sat_unmapped` has five satellite frames of stream 1. The third goes
+through a MODCOD map entry that is valid but names code slot 11, which the
+case never loads, so the model lists it in `drops.txt` as UNMAPPED with
+index 2 spent, and the frames around it decode.
 `top_random_full_<build>` draws 16 (small) or 32 (large) frames the same way
 from three hard modes of 4096-QAM (normal rate 3/4 and 9/10, short rate 3/4,
 near their thresholds), which take 10 to 30 iterations in the model with CAP
@@ -76,6 +83,16 @@ from 1/3, 16APSK and 32APSK from 3/5). 8PSK normal below 3/5 and 16APSK or
 except the first two frames of `table_error` uses a served table set. A
 satellite frame whose BITS is outside 2 to 12 or does not divide N is
 dropped as UNMAPPED, not refused, and no case contains one.
+
+A satellite frame is dropped as UNMAPPED, as the MODCOD map gives it, when
+its MODCOD has no map entry, or the entry names a code slot or table set
+that the case never loads (an all-zero header or table set, so an invalid
+header or BITS 0), or a table set whose BITS is outside 2 to 12 or does not
+divide N. Such a frame is listed in `drops.txt`, spends its index, and is
+left out of the counters and totals of `summary.txt`. Its `expect_<n>.txt`
+still holds the record it would have had if admitted. The model does not
+predict the causes that depend on timing or on the stream's state (NO_SLOT,
+QUOTA, PAUSED, DISABLED and the cut frames).
 
 ## Totals and the throughput case
 
@@ -152,7 +169,8 @@ with the number mod 32.
 | `code_<s>.txt` | code slot `s`: the eight header words with DESC_BASE 0, then its descriptors, for a testbench that loads the slot itself |
 | `tables_<t>.txt` | the 64 words of table set `t` |
 | `expect_<n>_at_<i>.txt` | for a frame with `replay`, the record when the budget stops it after `i` iterations |
-| `summary.txt` | one line a frame: code, table set, noise scale, iterations, stop reason, BCH result, error code and payload bit errors against the sent data (-1 when the frame did not converge, failed BCH or has an error code), then the totals |
+| `drops.txt` | one satellite frame a line that the MODCOD map drops, decimal: frame number, stream, frame index, MODCOD, code slot and table set of its map entry (0 0 when there is none), drop cause (2 UNMAPPED) |
+| `summary.txt` | one line a frame (a dropped frame gives its cause only): code, table set, noise scale, iterations, stop reason, BCH result, error code and payload bit errors against the sent data (-1 when the frame did not converge, failed BCH or has an error code), then the totals |
 
 `regs.txt` holds, for each code slot used, the eight header words, the
 descriptors (packed as in the descriptor store) and the CODE_COMMIT write;
