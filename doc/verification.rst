@@ -211,7 +211,9 @@ the top-level set reaches each of them, judged by the records and responses
 of each test: ``mem_qpsk``, ``bypass``, ``error_irq``, ``frame_errors``,
 ``modes_budget``, ``stats``, ``axi_errors``, ``out_backpressure``,
 ``regs_access``, ``reset_core_traffic``, ``reset_core_reads`` and
-``reset_sat_traffic``. A top-level test's data and verdict are kept until
+``reset_sat_traffic``, with ``sat_drop_unmapped``, whose satellite frame reaches an invalid
+code-slot header through a valid MODCOD map entry, where the UNMAPPED frame
+of ``stats`` has no map entry. A top-level test's data and verdict are kept until
 the build or the vectors change, so the ``mem_qpsk`` run of ``make
 test-verilator`` serves both targets. The report gives the lines and branches hit in
 each RTL folder and in total against the target of 90%, every exclusion with
@@ -230,7 +232,8 @@ unhit. The two tests were added for them, and ``make coverage-top
 COV_TOP_TESTS="frame_errors reset_core_reads"`` on the small build hit
 ``cp_error.cell_count`` 3 times, ``cp_error.code_invalid`` once and
 ``c_core_reset_busy`` once. The line and branch figures were not measured
-again with the two tests. The bound checkers and the macro simulation models
+again with the two tests, nor with ``sat_drop_unmapped``, which was added
+later. The bound checkers and the macro simulation models
 are excluded whole, with the reasons in ``dv/coverage/exclusions.txt``.
 
 ========  ==================  ==================

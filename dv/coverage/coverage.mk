@@ -9,9 +9,12 @@ COV_TB = $(COV_DIR)/tb/verilator-small
 
 # the shortest set of top-level tests that reaches every cover point of the
 # test plan that the unit benches cannot see, with mem_qpsk, the frame test of
-# test-verilator
+# test-verilator; sat_drop_unmapped sends a satellite frame through a valid
+# map entry to an invalid code-slot header, where stats sends one with no
+# map entry
 COV_TOP_TESTS ?= mem_qpsk bypass error_irq frame_errors modes_budget stats axi_errors \
-	out_backpressure regs_access reset_core_traffic reset_core_reads reset_sat_traffic
+	out_backpressure regs_access reset_core_traffic reset_core_reads reset_sat_traffic \
+	sat_drop_unmapped
 COV_TOP_JOBS ?= $(shell nproc)
 
 # the unit benches are built once, with coverage, for make test and make

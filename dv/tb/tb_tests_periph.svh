@@ -1181,8 +1181,9 @@
 
   // memory frames whose descriptor gives a wrong cell count or names a code
   // slot with an invalid header are admitted without a cell read and end
-  // with CELL_COUNT and CODE_INVALID, which have no ERR_CAUSE bit; the frames
-  // around them and a satellite stream run on
+  // with CELL_COUNT and CODE_INVALID, which have no ERR_CAUSE bit; frames
+  // with both end with CODE_INVALID, and the frames around them and a
+  // satellite stream run on
   task automatic test_frame_errors();
     bit ok;
     bit ok_memory;
@@ -1190,6 +1191,8 @@
     int memory[$];
     int unsigned indices[$];
     int unsigned error_frames = 0;
+    int unsigned invalid_miscounted = 0;
+    int unsigned good_cells[int unsigned];
     int unsigned rises_before;
     logic [31:0] status1;
     start_case("top_frame_errors", 8, ok);
@@ -1203,6 +1206,19 @@
     end
     tb_check(error_frames >= 2 && error_frames < memory.size(),
              "case top_frame_errors needs CELL_COUNT or CODE_INVALID frames and good ones");
+    foreach (memory[n]) begin
+      status1 = expected_word(0, frames[memory[n]].index, 1);
+      if (status1[19:16] == 4'd0) good_cells[frames[memory[n]].table_set] = frames[memory[n]].cells;
+    end
+    foreach (memory[n]) begin
+      status1 = expected_word(0, frames[memory[n]].index, 1);
+      if (status1[19:16] == 4'd4 && good_cells.exists(frames[memory[n]].table_set) &&
+          good_cells[frames[memory[n]].table_set] != frames[memory[n]].cells) begin
+        invalid_miscounted++;
+      end
+    end
+    tb_check(invalid_miscounted != 0,
+             "case top_frame_errors needs a CODE_INVALID frame whose cell count is also wrong");
 
     // any cause bit would raise irq_error
     u_axil.reg_write(REG_ERR_ENABLE, 32'h7F);
@@ -1258,6 +1274,155 @@
         u_axil.reg_check(table_inflight_reg(frames[memory[n]].table_set, bank), 0);
       end
     end
+    tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
+  endtask
+
+  // satellite frames that the model's MODCOD map drops: frame number, code
+  // slot and table set the map entry names and drop cause, from drops.txt
+  typedef struct {
+    int unsigned frame;
+    int unsigned code_slot;
+    int unsigned table_set;
+    int unsigned cause;
+  } map_drop_t;
+
+  task automatic read_map_drops(output map_drop_t drops[$], output bit ok);
+    string file_name = {case_dir, "/drops.txt"};
+    int fd;
+    string line;
+    map_drop_t drop;
+    int unsigned stream;
+    int unsigned index;
+    int unsigned modcod;
+    drops.delete();
+    ok = 1'b0;
+    open_vectors(file_name, fd);
+    if (fd == 0) return;
+    while (!$feof(fd)) begin
+      line = "";
+      void'($fgets(line, fd));
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(line, "%d %d %d %d %d %d %d", drop.frame, stream, index, modcod, drop.code_slot,
+                  drop.table_set, drop.cause) != 7 || drop.frame >= frames.size() ||
+          frames[drop.frame].stream != stream || frames[drop.frame].index != index ||
+          frames[drop.frame].modcod != modcod) begin
+        tb_error($sformatf("%s: line '%s' does not match the frame list", file_name, line));
+        $fclose(fd);
+        return;
+      end
+      drops.push_back(drop);
+    end
+    $fclose(fd);
+    ok = 1'b1;
+  endtask
+
+  // satellite frames through a MODCOD map entry that is valid but names a
+  // code slot whose header was never written: each is dropped as UNMAPPED
+  // with its index spent, raises ERR_CAUSE.SAT_DROP and no completion, and
+  // the frames before and after it come through
+  task automatic test_sat_drop_unmapped();
+    bit ok;
+    map_drop_t drops[$];
+    bit dropped[int unsigned];
+    int unsigned cause_of[int unsigned];
+    int unsigned slot_of[int unsigned];
+    int unsigned set_of[int unsigned];
+    int unsigned indices[$];
+    int unsigned expected_drops[DROP_CAUSES];
+    int unsigned admitted = 0;
+    int unsigned drops_seen = 0;
+    int unsigned error_rises_before;
+    int unsigned stream_rises_before;
+    int unsigned stream = 1;
+    logic [31:0] out_wr;
+    logic [31:0] frames_in;
+    start_case("top_sat_unmapped", 8, ok);
+    if (!ok) return;
+    read_map_drops(drops, ok);
+    if (!ok) return;
+    foreach (drops[n]) begin
+      dropped[drops[n].frame] = 1'b1;
+      cause_of[drops[n].frame] = drops[n].cause;
+      slot_of[drops[n].frame] = drops[n].code_slot;
+      set_of[drops[n].frame] = drops[n].table_set;
+    end
+    foreach (expected_drops[c]) expected_drops[c] = 0;
+    foreach (frames[n]) begin
+      if (frames[n].stream != stream || frames[n].lane != 1) begin
+        tb_error("case top_sat_unmapped holds satellite frames of stream 1 only");
+        return;
+      end
+    end
+    tb_check(drops.size() != 0 && !dropped.exists(0) && !dropped.exists(frames.size() - 1),
+             "case top_sat_unmapped needs a dropped frame between admitted ones");
+    foreach (drops[n]) begin
+      tb_check(drops[n].cause == DROP_UNMAPPED,
+               $sformatf("frame %0d: the model gives drop cause %0d", drops[n].frame, drops[n].cause));
+    end
+
+    // any cause bit would raise irq_error
+    u_axil.reg_write(REG_ERR_ENABLE, 32'h7F);
+    error_rises_before = u_irq.error_rises;
+    foreach (frames[n]) begin
+      if (!dropped.exists(n)) begin
+        u_score.expect_record(stream, frames[n].index);
+        indices.push_back(frames[n].index);
+        post_sat_frame(n, 0, 0, ok);
+        if (!ok) return;
+        collect_or_report(FRAME_CYCLES, ok);
+        if (!ok) return;
+        admitted++;
+        continue;
+      end
+
+      // the drop: no admission, no record, no completion, its index spent
+      wait_stream_idle(stream, 400, ok);
+      u_axil.reg_write(stream_reg(stream, SC_IRQ_STATUS), 32'h1);
+      repeat (4) @(posedge clk);
+      stream_rises_before = u_irq.stream_rises[stream];
+      read_reg(stream_reg(stream, SC_OUT_WR), out_wr);
+      tb_check_eq(64'(irq_error), 64'(drops_seen != 0), "irq_error before the drop");
+      post_sat_frame(n, 0, 0, ok);
+      if (!ok) return;
+      wait_sat_sent(32'(FRAME_CYCLES), ok);
+      if (!ok) return;
+      expected_drops[cause_of[n]]++;
+      drops_seen++;
+      wait_drop(stream, cause_of[n], expected_drops[cause_of[n]], ok);
+      if (!ok) return;
+      repeat (200) @(posedge clk);
+      u_axil.reg_check(stream_reg(stream, SC_NEXT_INDEX), frames[n].index + 1, 32'hFFFF);
+      u_axil.reg_check(stream_reg(stream, SC_FRAMES_IN), admitted);
+      u_axil.reg_check(stream_reg(stream, SC_OUT_WR), out_wr);
+      u_axil.reg_check(stream_reg(stream, SC_IRQ_STATUS), 32'h0);
+      tb_check_eq(64'(u_irq.stream_rises[stream] - stream_rises_before), 0,
+                  "irq_stream rises for a dropped frame");
+      u_axil.reg_check(REG_ERR_CAUSE, 32'h1 << ERRB_SAT_DROP);
+      tb_check_eq(64'(irq_error), 1, "irq_error with ERR_CAUSE.SAT_DROP enabled");
+      for (int unsigned bank = 0; bank < 2; bank++) begin
+        u_axil.reg_check(code_inflight_reg(slot_of[n], bank), 0);
+        u_axil.reg_check(table_inflight_reg(set_of[n], bank), 0);
+      end
+    end
+    wait_idle(400, ok);
+
+    // indices around the gap, counters from the model's records and drops
+    tb_check_eq(64'(u_irq.error_rises - error_rises_before), 1, "irq_error rises");
+    check_record_totals(stream, indices);
+    read_reg(stream_reg(stream, SC_FRAMES_IN), frames_in);
+    tb_check_eq(64'(frames_in), 64'(admitted), "FRAMES_IN");
+    tb_info($sformatf("stream %0d: %0d frames admitted, %0d dropped by the map", stream, frames_in,
+                      drops_seen));
+    u_axil.reg_check(stream_reg(stream, SC_NEXT_INDEX), frames_of(stream), 32'hFFFF);
+    check_drops(stream, expected_drops);
+    check_stream_interrupt(stream);
+    u_axil.reg_check(REG_REFUSED_WRITES, 0);
+
+    // ERR_CAUSE is write-one-to-clear and takes irq_error down with it
+    u_axil.reg_write(REG_ERR_CAUSE, 32'h1 << ERRB_SAT_DROP);
+    u_axil.reg_check(REG_ERR_CAUSE, 0);
+    repeat (4) @(posedge clk);
+    tb_check_eq(64'(irq_error), 0, "irq_error after ERR_CAUSE cleared");
     tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
   endtask
 
@@ -1323,6 +1488,7 @@
       "stats": test_stats();
       "error_irq": test_error_irq();
       "frame_errors": test_frame_errors();
+      "sat_drop_unmapped": test_sat_drop_unmapped();
       "random_a": test_random("a");
       "random_b": test_random("b");
       "random_c": test_random("c");

@@ -7,6 +7,7 @@ TOP_TESTS += \
 	stats \
 	error_irq \
 	frame_errors \
+	sat_drop_unmapped \
 	random_a \
 	random_b \
 	random_c \
