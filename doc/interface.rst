@@ -26,20 +26,20 @@ parameter      large        small        meaning
 Ports
 -----
 
-==================  =====  =========  ==============================================
-port                dir    width      description
-==================  =====  =========  ==============================================
-``clk``             in     1          core clock, 450 MHz
-``rst_n``           in     1          core reset, active low, asynchronous
-``sat_clk``         in     1          satellite port clock, 225 MHz, asynchronous
-``sat_rst_n``       in     1          satellite port reset, active low, asynchronous
-``s_axil_*``        --     32 data    AXI4-Lite register slave, 20-bit address
-``m_axi_ar*/r*``    --     128 data   AXI4 master read channels, 40-bit address
-``m_axi_aw*/w*/b*`` --     128 data   AXI4 master write channels, 40-bit address
-``s_axis_*``        --     32 data    AXI4-Stream satellite cell port, ``sat_clk``
-``irq_stream``      out    STREAMS    one level interrupt a stream
-``irq_error``       out    1          error interrupt, level
-==================  =====  =========  ==============================================
+====================  =====  =========  ==============================================
+port                  dir    width      description
+====================  =====  =========  ==============================================
+``clk``               in     1          core clock, 450 MHz
+``rst_n``             in     1          core reset, active low, asynchronous
+``sat_clk``           in     1          satellite port clock, 225 MHz, asynchronous
+``sat_rst_n``         in     1          satellite port reset, active low, asynchronous
+``s_axil_*``          --     32 data    AXI4-Lite register slave, 20-bit address
+``m_axi_ar*/r*``      --     128 data   AXI4 master read channels, 40-bit address
+``m_axi_aw*/w*/b*``   --     128 data   AXI4 master write channels, 40-bit address
+``s_axis_*``          --     32 data    AXI4-Stream satellite cell port, ``sat_clk``
+``irq_stream``        out    STREAMS    one level interrupt a stream
+``irq_error``         out    1          error interrupt, level
+====================  =====  =========  ==============================================
 
 The AXI4-Lite slave has the standard AW, W, B, AR and R channels with
 ``awprot`` and ``arprot`` (ignored). The AXI4 master carries ``id`` (4 bits),
