@@ -32,6 +32,11 @@ MGZ_DENSITY_mgz_bch = 0.35
 MGZ_UTILIZATION_mgz_ldpc = 35
 MGZ_DENSITY_mgz_ldpc = 0.50
 MGZ_HALO_mgz_ldpc = 6 6
+# the whole small build overflowed on 5.3% of the die at 45%, worst between
+# the check-message RAM's macros
+MGZ_UTILIZATION_mgz_top = 35
+MGZ_DENSITY_mgz_top = 0.50
+MGZ_HALO_mgz_top = 6 6
 export CORE_UTILIZATION ?= $(or $(MGZ_UTILIZATION_$(DESIGN_NAME)),45)
 export PLACE_DENSITY ?= $(or $(MGZ_DENSITY_$(DESIGN_NAME)),0.60)
 export MACRO_PLACE_HALO = $(or $(MGZ_HALO_$(DESIGN_NAME)),2 2)
