@@ -112,6 +112,7 @@ module mgz_seq
   logic final_issued_q;
   logic iter_closed_q;
   logic [GROUPS-1:0] touched_q;
+  logic [GROUP_SPAN-1:0] touched_span;
   // the counters are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUPS-1:0][PEND_W-1:0] pend_q;
@@ -148,6 +149,10 @@ module mgz_seq
   logic [BUF_DEPTH-1:0][LSEQ_W-1:0] entry_lseq;
   logic [BUF_DEPTH-1:0] entry_repeat;
   logic [BUF_DEPTH-1:0] entry_last_in_layer;
+
+  // the upper part reads as untouched and keeps the read defined for any
+  // index; issued groups are in range (a_issue_group_range)
+  assign touched_span = GROUP_SPAN'(touched_q);
 
   always_comb begin
     for (int slot = 0; slot < BUF_DEPTH; slot++) begin
@@ -289,7 +294,7 @@ module mgz_seq
       if (entry_now.desc.repeat_group) begin
         issue_n.first_touch = held_q.first_touch;
       end else begin
-        issue_n.first_touch = !touched_q[entry_now.desc.group];
+        issue_n.first_touch = !touched_span[entry_now.desc.group];
       end
     end
     issue_n.iter_last = iter_end_now && last_quarter;

@@ -43,7 +43,13 @@ module mgz_seq_chk
   input logic                                         seq_pool_decoded_valid,
   input logic                                         seq_ldpc_issue_valid,
   input mgz_issue_t                                   seq_ldpc_issue,
-  input logic                                         seq_ldpc_squash
+  input logic                                         seq_ldpc_squash,
+  input logic                                         arrive_valid,
+  input logic            [   GROUP_W-1:0]             arrive_group,
+  input logic                                         fetch_arrive,
+  input logic                                         fetch_bypass,
+  input mgz_desc_t                                    fetch_desc,
+  input logic            [           7:0]             fetch_fault
 );
 
   // cycle classes for the throughput monitors of the testbenches
@@ -123,6 +129,32 @@ module mgz_seq_chk
       pool_seq_frame
   ));
 
+  // group-indexed state holds GROUPS entries and is never addressed past
+  // them: the table check refuses a group past the frame's last one before
+  // the seen flags take it, and the window, the first-touch flags and the
+  // pending counters see only groups that passed
+  a_seen_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_arrive && !fetch_bypass && !fetch_desc.repeat_group &&
+        (fetch_desc.group >= GROUP_W'(GROUPS)) |-> fetch_fault[0]);
+
+  a_seen_write_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_arrive && (fetch_fault == '0) && !fetch_desc.last_in_layer
+        |-> (fetch_desc.group < GROUP_W'(GROUPS)));
+
+  a_window_group_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arrive_valid |-> (arrive_group < GROUP_W'(GROUPS)));
+
+  a_issue_group_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    go && (quarter_now == 2'd0) |-> (issue_n.group < GROUP_W'(GROUPS)));
+
+  a_notice_group_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    notice_write |-> (ldpc_seq_wb.group < GROUP_W'(GROUPS)));
+
   a_report_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pool_decoded_valid |=> !seq_pool_decoded_valid);
@@ -168,5 +200,11 @@ bind mgz_seq mgz_seq_chk #(
   .seq_pool_decoded_valid(seq_pool_decoded_valid),
   .seq_ldpc_issue_valid  (seq_ldpc_issue_valid),
   .seq_ldpc_issue        (seq_ldpc_issue),
-  .seq_ldpc_squash       (seq_ldpc_squash)
+  .seq_ldpc_squash       (seq_ldpc_squash),
+  .arrive_valid          (arrive_valid),
+  .arrive_group          (arrive_entry.desc.group),
+  .fetch_arrive          (u_fetch.arrive),
+  .fetch_bypass          (u_fetch.frame_bypass),
+  .fetch_desc            (u_fetch.desc),
+  .fetch_fault           (u_fetch.fault)
 );

@@ -38,6 +38,7 @@ module mgz_seq_fetch
   // frame has
   localparam int unsigned SHORT_SPAN = (GROUPS < GROUPS_SHORT) ? GROUPS : GROUPS_SHORT;
   localparam int unsigned RUN_W = $clog2(RUN_MAX + 1);
+  localparam int unsigned GROUP_SPAN = 1 << GROUP_W;
   // the read data is registered before the table checks, so the descriptor
   // store's output path ends at a flop
   localparam int unsigned LAT = DESC_RD_LATENCY + 1;
@@ -226,6 +227,7 @@ module mgz_seq_fetch
   logic layer_start_q;
   logic [RUN_W-1:0] run_q;
   logic [GROUPS-1:0] seen_q;
+  logic [GROUP_SPAN-1:0] seen_span;
   logic final_desc;
 
   logic frame_bypass;
@@ -282,13 +284,17 @@ module mgz_seq_fetch
     end
   end
 
+  // a group past the last one reads as unseen, and the range check refuses
+  // its descriptor anyway
+  assign seen_span = GROUP_SPAN'(seen_q);
+
   always_comb begin
     fault = '0;
     if (!frame_bypass) begin
       fault[0] = desc.group >= frame_groups;
       fault[1] = desc.shift >= SHIFT_W'(CIRC_SIZE);
       fault[2] = desc.repeat_group && (layer_start_q || (desc.group != previous_group_q));
-      fault[3] = !desc.repeat_group && seen_q[desc.group];
+      fault[3] = !desc.repeat_group && seen_span[desc.group];
       fault[4] = final_desc && !desc.last_in_layer;
       fault[5] = position_q >= DEGREE_W'(MAX_LAYER_DEGREE);
       fault[6] = (layer_q >= frame_layers) || (layer_q >= LAYER_W'(MAX_LAYERS));

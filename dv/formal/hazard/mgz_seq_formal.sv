@@ -386,6 +386,21 @@ module mgz_seq_formal
     end
   end
 
+  // every group in the window or at issue lies in range
+  for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_group_range
+    always_ff @(posedge clk) begin
+      if (rst_n && (BUF_W'(entry) < u_seq.buf_count_q)) begin
+        i_window_group_range : assert (u_seq.buf_q[entry].desc.group < GROUP_W'(GROUPS_USED));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && seq_ldpc_issue_valid) begin
+      a_issue_group_range : assert (seq_ldpc_issue.group < GROUP_W'(GROUPS_USED));
+    end
+  end
+
   // a repeated occurrence follows its group in the window, unless its run
   // has started
   for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_window
