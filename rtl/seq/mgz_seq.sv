@@ -120,6 +120,7 @@ module mgz_seq
   logic [INFLIGHT_W-1:0] inflight_q;
   logic [LAYERS_W-1:0] layers_inflight_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [GROUP_SPAN-1:0] busy_stay;
   mgz_issue_t held_q;
 
   // notices from the core
@@ -141,11 +142,13 @@ module mgz_seq
   logic [WINDOW-1:0] run_whole;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BUF_W-1:0] layer_entries;
-  logic [WINDOW-1:0] slot_busy;
+  logic [WINDOW-1:0] slot_busy_q;
   logic [WINDOW-1:0][RUN_W-1:0] run_len;
   logic pick_valid;
   logic [SLOT_W-1:0] pick;
 
+  logic [WINDOW-1:0][GROUP_W-1:0] slot_group;
+  logic [WINDOW-1:0] slot_fresh;
   logic [BUF_DEPTH-1:0][LSEQ_W-1:0] entry_lseq;
   logic [BUF_DEPTH-1:0] entry_repeat;
   logic [BUF_DEPTH-1:0] entry_last_in_layer;
@@ -161,7 +164,8 @@ module mgz_seq
       entry_last_in_layer[slot] = buf_q[slot].desc.last_in_layer;
     end
     for (int slot = 0; slot < WINDOW; slot++) begin
-      slot_busy[slot] = busy[buf_q[slot].desc.group];
+      slot_group[slot] = buf_q[slot].desc.group;
+      slot_fresh[slot] = !touched_span[slot_group[slot]];
     end
   end
 
@@ -174,7 +178,7 @@ module mgz_seq
     .entry_lseq         (entry_lseq),
     .entry_repeat       (entry_repeat),
     .entry_last_in_layer(entry_last_in_layer),
-    .slot_busy          (slot_busy),
+    .slot_busy          (slot_busy_q),
     .in_layer           (in_layer),
     .layer_entries      (layer_entries),
     .candidate          (candidate),
@@ -261,6 +265,7 @@ module mgz_seq
     .notice_group     (ldpc_seq_wb.group),
     .notice_layer_end (ldpc_seq_wb.layer_end),
     .busy             (busy),
+    .busy_stay        (busy_stay),
     .full             (stall),
     .pend_q           (pend_q),
     .inflight_q       (inflight_q),
@@ -291,11 +296,9 @@ module mgz_seq
       issue_n.layer_last   = issue_n_layer_last;
       issue_n.run_last     = (left_now == '0);
       issue_n.first_iter   = (started_after == ITER_W'(1));
-      if (entry_now.desc.repeat_group) begin
-        issue_n.first_touch = held_q.first_touch;
-      end else begin
-        issue_n.first_touch = !touched_span[entry_now.desc.group];
-      end
+      // a first occurrence is always picked from the window's first slots,
+      // and a run goes on with the flag of its first occurrence
+      issue_n.first_touch  = cont_q ? held_q.first_touch : slot_fresh[pick[$clog2(WINDOW)-1:0]];
     end
     issue_n.iter_last = iter_end_now && last_quarter;
   end
@@ -505,6 +508,39 @@ module mgz_seq
       if (arrive_valid && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
         buf_q[slot] <= arrive_entry;
       end
+    end
+  end
+
+  // busy flags of the window's first slots, registered so that the group
+  // lookup stays out of the issue loop; each slot takes the flag of the entry
+  // that it holds in the next cycle, as the storage above moves it
+  logic [WINDOW:0] source_busy;
+  logic arrive_busy;
+  logic [WINDOW-1:0] slot_busy_n;
+
+  always_comb begin
+    for (int slot = 0; slot <= WINDOW; slot++) begin
+      source_busy[slot] = busy_stay[buf_q[slot].desc.group] ||
+          (go && (buf_q[slot].desc.group == issue_n.group));
+    end
+    arrive_busy = busy_stay[arrive_entry.desc.group] ||
+        (go && (arrive_entry.desc.group == issue_n.group));
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      slot_busy_n[slot] = source_busy[slot];
+      if (remove && (SLOT_W'(slot) >= slot_now)) begin
+        slot_busy_n[slot] = source_busy[slot+1];
+      end
+      if (arrive_valid && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
+        slot_busy_n[slot] = arrive_busy;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+    end else begin
+      slot_busy_q <= slot_busy_n;
     end
   end
 

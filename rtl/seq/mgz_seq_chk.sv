@@ -9,47 +9,52 @@ module mgz_seq_chk
   parameter int unsigned PEND_W = DEGREE_W,
   parameter int unsigned INFLIGHT_W = 7,
   parameter int unsigned LAYERS_W = 5,
-  parameter int unsigned WINDOW = 4
+  parameter int unsigned WINDOW = 4,
+  parameter int unsigned BUF_W = 4,
+  parameter int unsigned GROUP_SPAN = 1 << GROUP_W
 ) (
-  input logic                                         clk,
-  input logic                                         rst_n,
-  input logic                                         go,
-  input logic            [           1:0]             quarter_now,
-  input mgz_issue_t                                   issue_n,
-  input logic            [    GROUPS-1:0][PEND_W-1:0] pend_q,
-  input logic            [INFLIGHT_W-1:0]             inflight_q,
-  input logic            [  LAYERS_W-1:0]             layers_inflight_q,
-  input logic                                         notice_write,
-  input mgz_writeback_t                               ldpc_seq_wb,
-  input logic                                         squash_q,
-  input logic                                         front_valid_q,
-  input logic                                         back_valid_q,
-  input logic            [    ITER_W-1:0]             back_started,
-  input logic            [    ITER_W-1:0]             back_done,
-  input logic                                         iter_event,
-  input logic                                         running_q,
-  input logic                                         hold,
-  input logic                                         cont_q,
-  input logic                                         pick_valid,
-  input logic                                         select_stop,
-  input logic                                         stall,
-  input logic            [    WINDOW-1:0]             candidate,
-  input logic            [    WINDOW-1:0]             slot_busy,
-  input logic            [ SUBSLOT_W-1:0]             front_subslot,
-  input logic                                         hd_event,
-  input logic                                         pool_seq_valid,
-  input mgz_slot_frame_t                              pool_seq_frame,
-  input logic                                         seq_pool_ready,
-  input logic                                         seq_pool_decoded_valid,
-  input logic                                         seq_ldpc_issue_valid,
-  input mgz_issue_t                                   seq_ldpc_issue,
-  input logic                                         seq_ldpc_squash,
-  input logic                                         arrive_valid,
-  input logic            [   GROUP_W-1:0]             arrive_group,
-  input logic                                         fetch_arrive,
-  input logic                                         fetch_bypass,
-  input mgz_desc_t                                    fetch_desc,
-  input logic            [           7:0]             fetch_fault
+  input logic                                          clk,
+  input logic                                          rst_n,
+  input logic                                          go,
+  input logic            [           1:0]              quarter_now,
+  input mgz_issue_t                                    issue_n,
+  input logic            [    GROUPS-1:0][ PEND_W-1:0] pend_q,
+  input logic            [INFLIGHT_W-1:0]              inflight_q,
+  input logic            [  LAYERS_W-1:0]              layers_inflight_q,
+  input logic                                          notice_write,
+  input mgz_writeback_t                                ldpc_seq_wb,
+  input logic                                          squash_q,
+  input logic                                          front_valid_q,
+  input logic                                          back_valid_q,
+  input logic            [    ITER_W-1:0]              back_started,
+  input logic            [    ITER_W-1:0]              back_done,
+  input logic                                          iter_event,
+  input logic                                          running_q,
+  input logic                                          hold,
+  input logic                                          cont_q,
+  input logic                                          pick_valid,
+  input logic                                          select_stop,
+  input logic                                          stall,
+  input logic            [    WINDOW-1:0]              candidate,
+  input logic            [    WINDOW-1:0]              slot_busy,
+  input logic            [    WINDOW-1:0][GROUP_W-1:0] slot_group,
+  input logic            [     BUF_W-1:0]              buf_count,
+  input logic            [GROUP_SPAN-1:0]              busy,
+  input logic            [ SUBSLOT_W-1:0]              front_subslot,
+  input logic                                          hd_event,
+  input logic                                          pool_seq_valid,
+  input mgz_slot_frame_t                               pool_seq_frame,
+  input logic                                          seq_pool_ready,
+  input logic                                          seq_pool_decoded_valid,
+  input logic                                          seq_ldpc_issue_valid,
+  input mgz_issue_t                                    seq_ldpc_issue,
+  input logic                                          seq_ldpc_squash,
+  input logic                                          arrive_valid,
+  input logic            [   GROUP_W-1:0]              arrive_group,
+  input logic                                          fetch_arrive,
+  input logic                                          fetch_bypass,
+  input mgz_desc_t                                     fetch_desc,
+  input logic            [           7:0]              fetch_fault
 );
 
   // cycle classes for the throughput monitors of the testbenches
@@ -155,6 +160,13 @@ module mgz_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     notice_write |-> (ldpc_seq_wb.group < GROUP_W'(GROUPS)));
 
+  // the registered busy flag of each window slot in use is that of its group
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot_busy
+    a_slot_busy_link :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (BUF_W'(slot) < buf_count) |-> (slot_busy[slot] == busy[slot_group[slot]]));
+  end
+
   a_report_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pool_decoded_valid |=> !seq_pool_decoded_valid);
@@ -166,7 +178,9 @@ bind mgz_seq mgz_seq_chk #(
   .PEND_W    (PEND_W),
   .INFLIGHT_W(INFLIGHT_W),
   .LAYERS_W  (LAYERS_W),
-  .WINDOW    (WINDOW)
+  .WINDOW    (WINDOW),
+  .BUF_W     (BUF_W),
+  .GROUP_SPAN(GROUP_SPAN)
 ) u_seq_chk (
   .clk                   (clk),
   .rst_n                 (rst_n),
@@ -191,7 +205,10 @@ bind mgz_seq mgz_seq_chk #(
   .select_stop           (select_stop),
   .stall                 (stall),
   .candidate             (candidate),
-  .slot_busy             (slot_busy),
+  .slot_busy             (slot_busy_q),
+  .slot_group            (slot_group),
+  .buf_count             (buf_count_q),
+  .busy                  (busy),
   .front_subslot         (front_q.subslot),
   .hd_event              (hd_event),
   .pool_seq_valid        (pool_seq_valid),

@@ -238,14 +238,13 @@ module mgz_seq_fetch
   assign arrive       = pipe_valid_q[LAT-1];
   assign arrive_first = pipe_first_q[LAT-1];
   assign circ         = pipe_circ_q[LAT-1];
-  assign frame_bypass = arrive_first ? pending_bypass_q : arrive_bypass_q;
-  assign frame_last   = arrive_first ? pending_last_q : arrive_last_q;
-  assign frame_layers = arrive_first ? pending_layers_q : layers_q;
-  assign frame_groups = arrive_first ? pending_groups_q : groups_q;
+  assign frame_bypass = arrive_bypass_q;
+  assign frame_last   = arrive_last_q;
+  assign frame_layers = layers_q;
+  assign frame_groups = groups_q;
   assign final_desc   = (circ == frame_last);
 
-  // the next frame's arrival parameters take over with its first
-  // descriptor; its table errors wait until the frame is taken
+  // the next frame's table errors wait until the frame is taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q <= 1'b0;
@@ -256,13 +255,16 @@ module mgz_seq_fetch
     end
   end
 
+  // the next frame's arrival parameters take over one cycle before its first
+  // descriptor arrives, so that the table checks read them from flops; they
+  // stay unchanged from the chain until that arrival
   always_ff @(posedge clk) begin
     if (start) begin
       arrive_bypass_q <= next_bypass;
       arrive_last_q   <= list_last(next_bypass, next_short, next_count);
       layers_q        <= next_layers;
       groups_q        <= next_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
-    end else if (arrive && arrive_first) begin
+    end else if (pipe_valid_q[LAT-2] && pipe_first_q[LAT-2]) begin
       arrive_bypass_q <= pending_bypass_q;
       arrive_last_q   <= pending_last_q;
       layers_q        <= pending_layers_q;

@@ -20,6 +20,7 @@ module mgz_seq_hazard
   input  logic [   GROUP_W-1:0]             notice_group,
   input  logic                              notice_layer_end,
   output logic [GROUP_SPAN-1:0]             busy,
+  output logic [GROUP_SPAN-1:0]             busy_stay,
   output logic                              full,
   output logic [    GROUPS-1:0][PEND_W-1:0] pend_q,
   output logic [INFLIGHT_W-1:0]             inflight_q,
@@ -32,12 +33,16 @@ module mgz_seq_hazard
   localparam int unsigned LAYER_LIMIT = 16;
 
   // groups past the frame's last one are refused by the table checks, and
-  // read as idle here
+  // read as idle here. A group in busy_stay is still busy in the next cycle
+  // even if nothing issues to it in this one.
   for (genvar gi = 0; gi < GROUP_SPAN; gi++) begin : g_busy
     if (gi < GROUPS) begin : g_group
       assign busy[gi] = (pend_q[gi] != '0);
+      assign busy_stay[gi] = !squash &&
+          (pend_q[gi] != PEND_W'(notice_write && (notice_group == GROUP_W'(gi))));
     end else begin : g_none
       assign busy[gi] = 1'b0;
+      assign busy_stay[gi] = 1'b0;
     end
   end
 

@@ -18,6 +18,7 @@ module mgz_seq_formal
     localparam int unsigned HD_LATENCY = 4,
     localparam int unsigned BUF_W = 4,
     localparam int unsigned BUF_DEPTH = 8,
+    localparam int unsigned WINDOW = 4,
     localparam int unsigned RUN_MAX = 4
 ) (
     input logic            clk,
@@ -386,7 +387,17 @@ module mgz_seq_formal
     end
   end
 
-  // every group in the window or at issue lies in range
+  // the registered busy flag of a window slot in use is that of its group,
+  // and every group in the window or at issue lies in range
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot_busy
+    always_ff @(posedge clk) begin
+      if (rst_n && (BUF_W'(slot) < u_seq.buf_count_q)) begin
+        i_slot_busy_link :
+        assert (u_seq.slot_busy_q[slot] == u_seq.busy[u_seq.buf_q[slot].desc.group]);
+      end
+    end
+  end
+
   for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_group_range
     always_ff @(posedge clk) begin
       if (rst_n && (BUF_W'(entry) < u_seq.buf_count_q)) begin
