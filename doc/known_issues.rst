@@ -205,9 +205,10 @@ Missed targets
   synth-bch``), and the whole builds by 256 ps (large) and 122 ps (small),
   both on the bit deinterleaver's merge stage (``merge_q`` to
   ``update_stored_q``). The BCH decoder's worst path runs through the Chien
-  search's pending flags. The sequencer alone at 90 lanes missed by 15 ps
-  (``make synth-seq-small``, window scan to the issue register) in a run
-  before the last merges, which was not repeated. Every unit and the whole
+  search's pending flags. The sequencer alone meets the clock by 80 ps with
+  ideal clocks and by 8 ps at the estimate in the large build (``make
+  synth-seq``, table checks to the descriptor read port), and by 127 ps and
+  18 ps at 90 lanes (``make synth-seq-small``). Every unit and the whole
   builds were pipelined once, and the RAM wrappers and the output unit's
   ring check once more after the whole builds were run again; these are the
   best figures. The ideal-clock figures of one unit moved by up to 100 ps
@@ -282,14 +283,17 @@ flow's global-route report, worst over both corners.
   release of the reset from the top's synchronizers is timed only in the
   whole small build, which was not run. Recovery and removal inside a unit
   are timed from clock tree synthesis on.
-- The references of the sequencer and the BCH decoder hold x, so their
-  equivalence checks take such a value as any value (``golden_x:
-  dont_care``). The sequencer reads past the end of ``seen_q``
-  (``mgz_seq_fetch.sv``) and ``touched_q`` (``mgz_seq.sv``), 180 entries
-  indexed by 8 bits, and the BCH decoder reads past the 24 entries of a flop
-  memory of ``mgz_ram_1r1w``. Simulation gives x on such a read. The cell
-  input, register block and bit deinterleaver hold x as well, but their
-  checks did not run.
+- The reference of the BCH decoder holds x, so its equivalence check takes
+  such a value as any value (``golden_x: dont_care``). The BCH decoder reads
+  past the 24 entries of a flop memory of ``mgz_ram_1r1w``, and simulation
+  gives x on such a read. The cell input, register block and bit
+  deinterleaver hold x as well, but their checks did not run. The
+  sequencer's 180 seen and first-touch flags are read through a view of all
+  256 group numbers whose upper entries read as zero, and its bound checker
+  asserts that no group past the 180th is written, issued or noticed. Its
+  reference, written as the reference step of ``make pnr-layout-seq``
+  writes it, names no x in the large build nor at 90 lanes, but its layout
+  and equivalence check were not run again.
 
 Features not built yet
 ----------------------
