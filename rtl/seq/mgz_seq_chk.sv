@@ -54,7 +54,16 @@ module mgz_seq_chk
   input logic                                          fetch_arrive,
   input logic                                          fetch_bypass,
   input mgz_desc_t                                     fetch_desc,
-  input logic            [           7:0]              fetch_fault
+  input logic            [           7:0]              fetch_fault,
+  input logic                                          fetch_first,
+  input logic                                          arrive_bypass,
+  input logic                                          pending_bypass,
+  input logic            [CIRC_IDX_W-1:0]              arrive_last,
+  input logic            [CIRC_IDX_W-1:0]              pending_last,
+  input logic            [   LAYER_W-1:0]              arrive_layers,
+  input logic            [   LAYER_W-1:0]              pending_layers,
+  input logic            [   GROUP_W-1:0]              arrive_groups,
+  input logic            [   GROUP_W-1:0]              pending_groups
 );
 
   // cycle classes for the throughput monitors of the testbenches
@@ -167,6 +176,14 @@ module mgz_seq_chk
       (BUF_W'(slot) < buf_count) |-> (slot_busy[slot] == busy[slot_group[slot]]));
   end
 
+  // the parameters loaded ahead of a chained frame's first descriptor are
+  // still those of the chain when it arrives
+  a_arrive_params :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_arrive && fetch_first |-> (arrive_bypass == pending_bypass) &&
+        (arrive_last == pending_last) && (arrive_layers == pending_layers) &&
+        (arrive_groups == pending_groups));
+
   a_report_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pool_decoded_valid |=> !seq_pool_decoded_valid);
@@ -223,5 +240,14 @@ bind mgz_seq mgz_seq_chk #(
   .fetch_arrive          (u_fetch.arrive),
   .fetch_bypass          (u_fetch.frame_bypass),
   .fetch_desc            (u_fetch.desc),
-  .fetch_fault           (u_fetch.fault)
+  .fetch_fault           (u_fetch.fault),
+  .fetch_first           (u_fetch.arrive_first),
+  .arrive_bypass         (u_fetch.arrive_bypass_q),
+  .pending_bypass        (u_fetch.pending_bypass_q),
+  .arrive_last           (u_fetch.arrive_last_q),
+  .pending_last          (u_fetch.pending_last_q),
+  .arrive_layers         (u_fetch.layers_q),
+  .pending_layers        (u_fetch.pending_layers_q),
+  .arrive_groups         (u_fetch.groups_q),
+  .pending_groups        (u_fetch.pending_groups_q)
 );

@@ -61,6 +61,7 @@ module mgz_seq_fetch
   logic fault_pending_q;
   logic request;
   logic chain_offer;
+  logic first_inflight;
   logic chain;
   logic cancel;
 
@@ -104,7 +105,12 @@ module mgz_seq_fetch
   assign next_bad = (next_count == '0) || (next_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
   assign cancel = stop | table_error;
   assign request = active_q & ~ended_q & allow & ~cancel & ~start;
-  assign chain_offer = active_q & ended_q & ~chained_q & next_valid & (next_bypass | ~next_bad);
+  // a frame may be taken before its first descriptor arrives, and until then
+  // the pending parameters still belong to it, so the next chain waits for
+  // that arrival
+  assign first_inflight = first_q | (|(pipe_valid_q & pipe_first_q));
+  assign chain_offer = active_q & ended_q & ~chained_q & ~first_inflight & next_valid &
+      (next_bypass | ~next_bad);
   assign chain = chain_offer & ~cancel & ~start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,20 +250,20 @@ module mgz_seq_fetch
   assign frame_groups = groups_q;
   assign final_desc   = (circ == frame_last);
 
-  // the next frame's table errors wait until the frame is taken
+  // the next frame's table errors wait until the frame is taken; a frame
+  // taken before its first descriptor arrives is not ahead
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q <= 1'b0;
     end else if (start || cancel || adopt) begin
       ahead_q <= 1'b0;
-    end else if (arrive && arrive_first) begin
+    end else if (arrive && arrive_first && chained_q) begin
       ahead_q <= 1'b1;
     end
   end
 
   // the next frame's arrival parameters take over one cycle before its first
-  // descriptor arrives, so that the table checks read them from flops; they
-  // stay unchanged from the chain until that arrival
+  // descriptor arrives, so that the table checks read them from flops
   always_ff @(posedge clk) begin
     if (start) begin
       arrive_bypass_q <= next_bypass;

@@ -412,6 +412,17 @@ module mgz_seq_formal
     end
   end
 
+  // a chained frame's first descriptor meets the parameters of its chain
+  always_ff @(posedge clk) begin
+    if (rst_n && u_seq.u_fetch.arrive && u_seq.u_fetch.arrive_first) begin
+      a_arrive_params :
+      assert ((u_seq.u_fetch.arrive_bypass_q == u_seq.u_fetch.pending_bypass_q) &&
+              (u_seq.u_fetch.arrive_last_q == u_seq.u_fetch.pending_last_q) &&
+              (u_seq.u_fetch.layers_q == u_seq.u_fetch.pending_layers_q) &&
+              (u_seq.u_fetch.groups_q == u_seq.u_fetch.pending_groups_q));
+    end
+  end
+
   // a repeated occurrence follows its group in the window, unless its run
   // has started
   for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_window
