@@ -99,6 +99,7 @@ module mgz_seq
   logic [BUF_W-1:0] buf_count_q;
   logic [1:0] fetch_inflight;
   logic fetch_allow;
+  logic arrive_any;
   logic arrive_valid;
   entry_t arrive_entry;
 
@@ -472,6 +473,7 @@ module mgz_seq
     .seq_regs_desc_rd_addr (seq_regs_desc_rd_addr),
     .regs_seq_desc_rd_data (regs_seq_desc_rd_data),
     .inflight              (fetch_inflight),
+    .arrive_any            (arrive_any),
     .arrive_valid          (arrive_valid),
     .arrive_desc           (arrive_entry.desc),
     .arrive_circ           (arrive_entry.circ),
@@ -499,13 +501,14 @@ module mgz_seq
     end
   end
 
-  // entries written in a flush cycle are dropped by the count
+  // entries written in a flush cycle, and those that fail the table checks,
+  // are dropped by the count, which keeps the checks off the storage enables
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < BUF_DEPTH; slot++) begin
       if (remove && (SLOT_W'(slot) >= slot_now) && (slot + 1 < BUF_DEPTH)) begin
         buf_q[slot] <= buf_q[(slot+1)%BUF_DEPTH];
       end
-      if (arrive_valid && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
+      if (arrive_any && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
         buf_q[slot] <= arrive_entry;
       end
     end
@@ -530,7 +533,7 @@ module mgz_seq
       if (remove && (SLOT_W'(slot) >= slot_now)) begin
         slot_busy_n[slot] = source_busy[slot+1];
       end
-      if (arrive_valid && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
+      if (arrive_any && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
         slot_busy_n[slot] = arrive_busy;
       end
     end

@@ -23,6 +23,7 @@ module mgz_seq_fetch
   output logic      [DESC_ADDR_W-1:0] seq_regs_desc_rd_addr,
   input  mgz_desc_t                   regs_seq_desc_rd_data,
   output logic      [            1:0] inflight,
+  output logic                        arrive_any,
   output logic                        arrive_valid,
   output mgz_desc_t                   arrive_desc,
   output logic      [ CIRC_IDX_W-1:0] arrive_circ,
@@ -348,6 +349,7 @@ module mgz_seq_fetch
 
   // an arrival in a cycle that cancels or starts the walk is dropped by the
   // window's own flush, which keeps the decode queue's valid off this path
+  assign arrive_any      = arrive;
   assign arrive_valid    = arrive & ~(|fault);
   assign arrive_desc     = desc;
   assign arrive_circ     = circ;
