@@ -205,13 +205,13 @@ Missed targets
   synth-bch``), and the whole builds by 256 ps (large) and 122 ps (small),
   both on the bit deinterleaver's merge stage (``merge_q`` to
   ``update_stored_q``). The BCH decoder's worst path runs through the Chien
-  search's pending flags. The sequencer alone meets the clock by 80 ps with
-  ideal clocks and by 8 ps at the estimate in the large build (``make
-  synth-seq``, table checks to the descriptor read port), and by 127 ps and
-  18 ps at 90 lanes (``make synth-seq-small``). Every unit and the whole
-  builds were pipelined once, and the RAM wrappers and the output unit's
-  ring check once more after the whole builds were run again; these are the
-  best figures. The ideal-clock figures of one unit moved by up to 100 ps
+  search's pending flags. The sequencer alone meets the clock by 137 ps with
+  ideal clocks and by 21 ps at the estimate in the large build (``make
+  synth-seq``, table checks to the descriptor read port), and by 71 ps and
+  41 ps at 90 lanes (``make synth-seq-small``, write notice to the window's
+  busy flags). Every unit and the whole builds were pipelined once, and the
+  RAM wrappers and the output unit's ring check once more after the whole
+  builds were run again; these are the best figures. The ideal-clock figures of one unit moved by up to 100 ps
   between runs of nearly the same RTL, and the BCH decoder's fell from +97
   ps to -123 ps when the synthesis runs took the layout's constraints file,
   so margins of this size are not firm. At the estimate the bit
