@@ -200,10 +200,11 @@ Missed targets
   The whole small build misses by 122 ps in the sequencer (fetch pipeline to
   the touched flags), in a run with the first three-stage merge, whose
   free-entry search into the store RAM's read collision check missed by 81
-  ps before the search was moved a cycle ahead. The sequencer alone at 90
-  lanes missed by 15 ps
-  (``make synth-seq-small``, window scan to the issue register) in a run
-  before the last merges, which was not repeated. Every unit and the whole
+  ps before the search was moved a cycle ahead. The sequencer alone meets
+  the clock by 137 ps with ideal clocks and by 21 ps at the estimate in the
+  large build (``make synth-seq``, table checks to the descriptor read
+  port), and by 71 ps and 41 ps at 90 lanes (``make synth-seq-small``, write
+  notice to the window's busy flags). Every unit and the whole
   builds were pipelined once, and the RAM wrappers and the output unit's
   ring check once more after the whole builds were run again; these are the
   best figures. The ideal-clock figures of one unit moved by up to 100 ps
@@ -284,12 +285,9 @@ flow's global-route report, worst over both corners.
   release of the reset from the top's synchronizers is timed only in the
   whole small build, which was not run. Recovery and removal inside a unit
   are timed from clock tree synthesis on.
-- The references of the sequencer and the BCH decoder hold x, so their
-  equivalence checks take such a value as any value (``golden_x:
-  dont_care``). The sequencer reads past the end of ``seen_q``
-  (``mgz_seq_fetch.sv``) and ``touched_q`` (``mgz_seq.sv``), 180 entries
-  indexed by 8 bits. Simulation gives x on such a read. In its layout run the
-  BCH decoder read past the 24 entries of its error-list flops
+- The reference of the BCH decoder holds x, so its equivalence check takes
+  such a value as any value (``golden_x: dont_care``). In an earlier layout
+  run the BCH decoder read past the 24 entries of its error-list flops
   (``mgz_ram_1r1w``) in the same way. It now leaves the read enable low and
   the address at zero for a subslot past the list, and its bound checker
   asserts that no list read passes the end. Its layout and check were not
@@ -298,7 +296,12 @@ flow's global-route report, worst over both corners.
   index reaches in the text whatever drives it, and as the unreached default
   of some if-else chains and of the unique case in ``mgz_bch_correct``. The
   cell input, register block and bit deinterleaver hold x as well, but their
-  checks did not run.
+  checks did not run. The
+  sequencer's 180 seen and first-touch flags are read through a view of all
+  256 group numbers whose upper entries read as zero, and its bound checker
+  asserts that no group past the 180th is written, issued or noticed. Its
+  reference, written as the reference step of ``make pnr-layout-seq``
+  writes it, names no x in the large build nor at 90 lanes.
 
 Features not built yet
 ----------------------

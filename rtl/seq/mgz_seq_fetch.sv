@@ -23,6 +23,7 @@ module mgz_seq_fetch
   output logic      [DESC_ADDR_W-1:0] seq_regs_desc_rd_addr,
   input  mgz_desc_t                   regs_seq_desc_rd_data,
   output logic      [            1:0] inflight,
+  output logic                        arrive_any,
   output logic                        arrive_valid,
   output mgz_desc_t                   arrive_desc,
   output logic      [ CIRC_IDX_W-1:0] arrive_circ,
@@ -38,6 +39,7 @@ module mgz_seq_fetch
   // frame has
   localparam int unsigned SHORT_SPAN = (GROUPS < GROUPS_SHORT) ? GROUPS : GROUPS_SHORT;
   localparam int unsigned RUN_W = $clog2(RUN_MAX + 1);
+  localparam int unsigned GROUP_SPAN = 1 << GROUP_W;
   // the read data is registered before the table checks, so the descriptor
   // store's output path ends at a flop
   localparam int unsigned LAT = DESC_RD_LATENCY + 1;
@@ -60,6 +62,7 @@ module mgz_seq_fetch
   logic fault_pending_q;
   logic request;
   logic chain_offer;
+  logic first_inflight;
   logic chain;
   logic cancel;
 
@@ -103,7 +106,12 @@ module mgz_seq_fetch
   assign next_bad = (next_count == '0) || (next_count > (DESC_ADDR_W + 1)'(MAX_CIRCULANTS));
   assign cancel = stop | table_error;
   assign request = active_q & ~ended_q & allow & ~cancel & ~start;
-  assign chain_offer = active_q & ended_q & ~chained_q & next_valid & (next_bypass | ~next_bad);
+  // a frame may be taken before its first descriptor arrives, and until then
+  // the pending parameters still belong to it, so the next chain waits for
+  // that arrival
+  assign first_inflight = first_q | (|(pipe_valid_q & pipe_first_q));
+  assign chain_offer = active_q & ended_q & ~chained_q & ~first_inflight & next_valid &
+      (next_bypass | ~next_bad);
   assign chain = chain_offer & ~cancel & ~start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -226,6 +234,7 @@ module mgz_seq_fetch
   logic layer_start_q;
   logic [RUN_W-1:0] run_q;
   logic [GROUPS-1:0] seen_q;
+  logic [GROUP_SPAN-1:0] seen_span;
   logic final_desc;
 
   logic frame_bypass;
@@ -236,31 +245,33 @@ module mgz_seq_fetch
   assign arrive       = pipe_valid_q[LAT-1];
   assign arrive_first = pipe_first_q[LAT-1];
   assign circ         = pipe_circ_q[LAT-1];
-  assign frame_bypass = arrive_first ? pending_bypass_q : arrive_bypass_q;
-  assign frame_last   = arrive_first ? pending_last_q : arrive_last_q;
-  assign frame_layers = arrive_first ? pending_layers_q : layers_q;
-  assign frame_groups = arrive_first ? pending_groups_q : groups_q;
+  assign frame_bypass = arrive_bypass_q;
+  assign frame_last   = arrive_last_q;
+  assign frame_layers = layers_q;
+  assign frame_groups = groups_q;
   assign final_desc   = (circ == frame_last);
 
-  // the next frame's arrival parameters take over with its first
-  // descriptor; its table errors wait until the frame is taken
+  // the next frame's table errors wait until the frame is taken; a frame
+  // taken before its first descriptor arrives is not ahead
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q <= 1'b0;
     end else if (start || cancel || adopt) begin
       ahead_q <= 1'b0;
-    end else if (arrive && arrive_first) begin
+    end else if (arrive && arrive_first && chained_q) begin
       ahead_q <= 1'b1;
     end
   end
 
+  // the next frame's arrival parameters take over one cycle before its first
+  // descriptor arrives, so that the table checks read them from flops
   always_ff @(posedge clk) begin
     if (start) begin
       arrive_bypass_q <= next_bypass;
       arrive_last_q   <= list_last(next_bypass, next_short, next_count);
       layers_q        <= next_layers;
       groups_q        <= next_short ? GROUP_W'(SHORT_SPAN) : GROUP_W'(GROUPS);
-    end else if (arrive && arrive_first) begin
+    end else if (pipe_valid_q[LAT-2] && pipe_first_q[LAT-2]) begin
       arrive_bypass_q <= pending_bypass_q;
       arrive_last_q   <= pending_last_q;
       layers_q        <= pending_layers_q;
@@ -282,13 +293,17 @@ module mgz_seq_fetch
     end
   end
 
+  // a group past the last one reads as unseen, and the range check refuses
+  // its descriptor anyway
+  assign seen_span = GROUP_SPAN'(seen_q);
+
   always_comb begin
     fault = '0;
     if (!frame_bypass) begin
       fault[0] = desc.group >= frame_groups;
       fault[1] = desc.shift >= SHIFT_W'(CIRC_SIZE);
       fault[2] = desc.repeat_group && (layer_start_q || (desc.group != previous_group_q));
-      fault[3] = !desc.repeat_group && seen_q[desc.group];
+      fault[3] = !desc.repeat_group && seen_span[desc.group];
       fault[4] = final_desc && !desc.last_in_layer;
       fault[5] = position_q >= DEGREE_W'(MAX_LAYER_DEGREE);
       fault[6] = (layer_q >= frame_layers) || (layer_q >= LAYER_W'(MAX_LAYERS));
@@ -334,6 +349,7 @@ module mgz_seq_fetch
 
   // an arrival in a cycle that cancels or starts the walk is dropped by the
   // window's own flush, which keeps the decode queue's valid off this path
+  assign arrive_any      = arrive;
   assign arrive_valid    = arrive & ~(|fault);
   assign arrive_desc     = desc;
   assign arrive_circ     = circ;

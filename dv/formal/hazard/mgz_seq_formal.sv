@@ -18,6 +18,7 @@ module mgz_seq_formal
     localparam int unsigned HD_LATENCY = 4,
     localparam int unsigned BUF_W = 4,
     localparam int unsigned BUF_DEPTH = 8,
+    localparam int unsigned WINDOW = 4,
     localparam int unsigned RUN_MAX = 4
 ) (
     input logic            clk,
@@ -383,6 +384,42 @@ module mgz_seq_formal
       last_held_q <= 1'b1;
     end else if (u_seq.remove && (4'(u_seq.slot_now) + 4'd1 == u_seq.buf_count_q)) begin
       last_held_q <= 1'b0;
+    end
+  end
+
+  // the registered busy flag of a window slot in use is that of its group,
+  // and every group in the window or at issue lies in range
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot_busy
+    always_ff @(posedge clk) begin
+      if (rst_n && (BUF_W'(slot) < u_seq.buf_count_q)) begin
+        i_slot_busy_link :
+        assert (u_seq.slot_busy_q[slot] == u_seq.busy[u_seq.buf_q[slot].desc.group]);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < BUF_DEPTH; entry++) begin : g_group_range
+    always_ff @(posedge clk) begin
+      if (rst_n && (BUF_W'(entry) < u_seq.buf_count_q)) begin
+        i_window_group_range : assert (u_seq.buf_q[entry].desc.group < GROUP_W'(GROUPS_USED));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && seq_ldpc_issue_valid) begin
+      a_issue_group_range : assert (seq_ldpc_issue.group < GROUP_W'(GROUPS_USED));
+    end
+  end
+
+  // a chained frame's first descriptor meets the parameters of its chain
+  always_ff @(posedge clk) begin
+    if (rst_n && u_seq.u_fetch.arrive && u_seq.u_fetch.arrive_first) begin
+      a_arrive_params :
+      assert ((u_seq.u_fetch.arrive_bypass_q == u_seq.u_fetch.pending_bypass_q) &&
+              (u_seq.u_fetch.arrive_last_q == u_seq.u_fetch.pending_last_q) &&
+              (u_seq.u_fetch.layers_q == u_seq.u_fetch.pending_layers_q) &&
+              (u_seq.u_fetch.groups_q == u_seq.u_fetch.pending_groups_q));
     end
   end
 
