@@ -188,31 +188,25 @@ Missed targets
   takes most of it, led by the decoder bench's coverage build, one C++ file
   of which compiles for about 15 minutes.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block (whole large build +9 ps, ``make
-  synth-top``; whole small build +14 ps, ``make synth-top-small``; the README
-  lists every unit). With ideal clocks the bit deinterleaver misses by 26 ps
-  alone (``make synth-bitdi``), from the sequential plan register into the
-  parity row store's staging word, and its boundary store merge, now in
-  match, lookup and update stages, keeps 366 ps. The BCH decoder meets the
-  ideal clock with 226 ps to spare (``make synth-bch``), on the Chien
-  search's root evaluation into the register of each chunk's roots. The
-  whole large build missed by 256 ps on the merge before it was pipelined.
-  The whole small build misses by 122 ps in the sequencer (fetch pipeline to
-  the touched flags), in a run with the first three-stage merge, whose
-  free-entry search into the store RAM's read collision check missed by 81
-  ps before the search was moved a cycle ahead. The sequencer alone meets
-  the clock by 137 ps with ideal clocks and by 21 ps at the estimate in the
-  large build (``make synth-seq``, table checks to the descriptor read
-  port), and by 71 ps and 41 ps at 90 lanes (``make synth-seq-small``, write
-  notice to the window's busy flags). Every unit and the whole
-  builds were pipelined once, and the RAM wrappers and the output unit's
-  ring check once more after the whole builds were run again; these are the
-  best figures. The ideal-clock figures of one unit moved by up to 100 ps
-  between runs of nearly the same RTL, and the BCH decoder's went from +176
-  ps to -108 ps when only its list read enable changed (``make synth-bch``,
-  before the search's pending-root loop was pipelined), so margins of this
-  size are not firm. At the estimate the bit deinterleaver keeps only 5 ps
-  and the LDPC core 7 ps.
+  estimate of the laid-out block (whole large build +4 ps, ``make
+  synth-top``; whole small build +11 ps, ``make synth-top-small``; the
+  README lists every unit), and every unit that was laid out meets it at
+  both corners after routing (README, Layout). With ideal clocks and no
+  repair the bit deinterleaver misses by 26 ps alone (``make synth-bitdi``)
+  and the whole builds by 444 ps (large) and 260 ps (small), all on the same
+  path, from the sequential plan register (``plan_valid_s1``) into the
+  parity row store's staging word (``stage_data_q``), a subtract, an add and
+  a shift behind a high-fanout enable. Computing the remaining groups a
+  stage early made the unit's figure worse (-97 ps) and was taken back. The
+  boundary store merge, now in match, lookup and update stages, keeps
+  366 ps. The other units meet the ideal clock, the BCH decoder with 226 ps
+  (``make synth-bch``) and the sequencer with 137 ps (``make synth-seq``)
+  and 71 ps at 90 lanes (``make synth-seq-small``). The ideal-clock figures
+  of one unit moved by up to 100 ps between runs of nearly the same RTL,
+  and the BCH decoder's went from +176 ps to -108 ps when only its list
+  read enable changed (before its pending-root loop was pipelined), so
+  margins of this size are not firm. At the estimate the pool keeps only
+  3 ps and the bit deinterleaver 5 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -226,88 +220,55 @@ Missed targets
 Layout
 ------
 
-These runs of ``make pnr`` (README, Layout) miss a pass criterion or were
-not run. The timing figures of a run that stopped early are those of the
-flow's global-route report, worst over both corners.
+These runs of ``make pnr`` (README, Layout) miss a pass criterion, or leave
+a weakness in what they prove.
 
-- Cell input (``make pnr-cellin``): the router leaves 3,324 DRC violations
-  (mostly M4 spacing and end-of-line rules), and 3,267 of the 3,321 that it
-  reports lie inside or within 0.5 um of the 32 ``fakeregfile_128x64``
-  macros, at their M4 signal
-  pins beside the macros' own M4 supply stripes. The two
-  ``fakeregfile_64x64`` macros have 6. Extraction then refuses the layout, so
-  the final report and the equivalence check did not run. After global
-  routing, setup slack is +297 ps and hold slack +24 ps (24,769 cells, 34
-  macros). Moving tracks to the pins or keeping vias inside them did not
-  lower the count.
-- Registers (``make pnr-regs``): the router leaves 2,193 violations and
-  unrouted nets, and 2,157 of the 2,163 that it reports lie inside or within
-  0.5 um of the 32 ``fakeregfile_128x64`` macros; the eight ``fakeram7_2048x39`` macros
-  have none. After global routing, setup slack is +198 ps and hold slack
-  +11 ps (104,044 cells, 40 macros). The final report and the equivalence
-  check did not run.
-- Bit deinterleaver (``make pnr-bitdi``): the router leaves 5,652
-  violations and unrouted nets, and 5,576 of the 5,587 that it reports lie
-  inside or within 0.5 um of the 48 ``fakeregfile_128x64`` macros; the six
-  ``fakeregfile_64x64`` macros have 4 near them. After global routing, setup
-  slack is +583 ps and hold slack +14 ps (229,797 cells, 54 macros). The
-  final report and the equivalence check did not run.
-- Pool (``make pnr-pool``): 156,036 cells and 366 macros (270
-  ``fakeram_256x64``, 96 ``fakeregfile_128x64``) on a 45% core. After clock
-  tree synthesis the slow corner misses setup by 325 ps (TNS -140,223 ps),
-  from ``chunk_rd_ptr_q`` to the output ``pool_regs_rb_ready``, and the
-  register path from ``u_llr.read_slot_p1`` to ``u_llr.rb_data_p2`` (the
-  slot and word choice of a readback behind the macros) by 192 ps. That
-  readback now takes three cycles: the slot select fills the group register
-  that the first-touch read already uses, and the word choice has a cycle of
-  its own. In the netlist of ``make synth-pool`` the worst ideal-clock
-  slacks into the two stages are 1,202 ps and 1,298 ps, where the single
-  stage had 814 ps. The layout was not run again. Hold misses by 692 ps (TNS -676,325 ps), from the input
-  ``cellin_pool_alloc_req[157]`` to ``sub_frame_q[640]``. The clock tree
-  reaches the registers about 0.98 ns after the clock port, and the port
-  delays are timed against the clock at the port, so the port paths lose
-  that latency on setup and gain it on hold; port delays on a virtual clock
-  that follows the tree would model the neighbouring units. Global routing
-  stopped with congestion (23,894 tracks of overflow on 14,634 gcell edges),
-  so the pool was not routed, reported or checked for equivalence.
-- In every run, the violations gather at ``fakeregfile_128x64``, whose M4
-  pins cannot be reached within the rules, while ``fakeregfile_64x64`` and
-  the ``fakeram7`` macros route nearly clean. The RAM wrappers pick the
-  macro that tiles an array in the least area (``mgz_ram_pkg``), which is
-  often that one, and every unit that has one fails the DRC criterion.
-- LDPC core (``make pnr-ldpc``): not run. The runs above took the time, and
-  at 335,000 cells it would not have finished in the time that was left.
-- Whole small build (``make pnr-small``): not run. It has about 620,000 cells,
-  and from the unit runs on the shared machine (the BCH decoder, 177,000
-  cells after synthesis, took about 30 minutes) it would not have finished
-  in the time that was left.
+- Whole small build (``make pnr-small``): 722,018 cells after synthesis and
+  989 macros (846 ``fakeregfile_64x64``). At 45% utilization with 2 um macro
+  halos, global routing stopped with congestion: 448,842 tracks of
+  overflow, mostly on M6, and 5.3% of the die above what detailed routing
+  can fill, worst at 333% in the channels between the check-message RAM's
+  macros. After clock tree synthesis that run's timing repair ended with no
+  negative setup or hold slack. A second attempt at 35% with 6 um halos, the
+  setting that let the LDPC core route, was stopped during clock tree
+  synthesis, because its memory and that of the LDPC core's detailed
+  routing left too little for the CI run on the same machine. It was not
+  run again. The first attempt was made on the RTL before the last
+  sequencer change.
+- LDPC core (``make pnr-ldpc``): it passes every criterion, but only at 35%
+  utilization with 6 um halos around its 679 macros. At 45% with 2 um halos
+  (the other units' setting) global routing stopped with 25,023 tracks of
+  overflow on 1.4% of the die, and at 35% with 2 um halos with 12,777 on
+  0.9%, worst at 149% beside the signal pins of the edge-sign RAM's tightly
+  packed macros.
 - Each unit run takes its reset input as asynchronous (a false path), so the
   release of the reset from the top's synchronizers is timed only in the
-  whole small build, which was not run. Recovery and removal inside a unit
-  are timed from clock tree synthesis on.
-- The reference of the BCH decoder holds x, so its equivalence check takes
-  such a value as any value (``golden_x: dont_care``). In an earlier layout
-  run the BCH decoder read past the 24 entries of its error-list flops
-  (``mgz_ram_1r1w``) in the same way. It now leaves the read enable low and
-  the address at zero for a subslot past the list, and its bound checker
-  asserts that no list read passes the end. Its layout and check were not
-  run again, and the reference that ``make pnr-bch`` writes, made on its
-  own, still holds x: for the array's unused addresses, which the 5-bit
-  index reaches in the text whatever drives it, and as the unreached default
-  of some if-else chains and of the unique case in ``mgz_bch_correct``. The
-  cell input, register block and bit deinterleaver hold x as well, but their
-  checks did not run. The
-  sequencer's 180 seen and first-touch flags are read through a view of all
-  256 group numbers whose upper entries read as zero, and its bound checker
-  asserts that no group past the 180th is written, issued or noticed. Its
-  reference, written as the reference step of ``make pnr-layout-seq``
-  writes it, names no x in the large build nor at 90 lanes.
+  whole small build, which did not finish. Recovery and removal inside a
+  unit are timed from clock tree synthesis on.
+- The references of the cell input, the register block, the bit
+  deinterleaver, the pool, the LDPC core and the BCH decoder hold x, so their equivalence
+  checks take such a value as any value (``golden_x: dont_care``). Most are
+  the unreached defaults of full case statements and if-else chains. The
+  pool reads its slots' output words by a 3-bit slot number over six slots
+  (``u_llr.read_word_p1``, ``u_hd.read_word_p1``), and the bit deinterleaver
+  and the pool's queue heads (``decode_head``, ``order_bch_entry``) index
+  past the end in the same way, which simulation gives as x. The 1r1w RAM
+  wrapper picks a row of three macros by a 2-bit row number in the LDPC
+  core's APP and check-message RAMs (``macro_rd_data``). The BCH
+  decoder's error-list flops (``mgz_ram_1r1w``, 24 words and a 5-bit index)
+  leave their unused addresses x, although the decoder no longer reads past
+  the list and its bound checker asserts so. The sequencer's reads through
+  all 256 group numbers leave no x, and its check, like those of the output
+  unit and the demapper, compares x strictly.
+- The layout's constraints count port delays from the clock pin of one of
+  the block's registers, so they assume that the neighbouring units' clock
+  arrives with that register's latency. Skew between units is not modelled.
 
 Features not built yet
 ----------------------
 
-- ``make pnr`` is not part of CI. It runs a unit in 2 to 30 minutes on three
-  cores.
+- ``make pnr`` is not part of CI. A unit took 1 to 35 minutes on two or
+  three cores of a shared eight-core machine, the LDPC core the longest.
 - The gate-level runs (``make gate-reset``, ``make gate-sim``) are not part
   of CI and were run on the small build's synthesized netlist only, not on a
   routed one and not on the large build. Both pass. The netlist was not
@@ -315,7 +276,7 @@ Features not built yet
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,
-  and has 53,870 flops in all (``make synth-bitdi``), not the tenth of the
+  and has 56,090 flops in all (``make synth-bitdi``), not the tenth of the
   earlier 192,000 that was asked for. The parity word queues add about 5,500
   of them.
 - The PDK's macro views define read data only in the cycle after a read of

@@ -112,10 +112,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames, column-row frames back to back | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +9 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +14 ps | `make synth-top-small` |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -256 ps (bit deinterleaver merge stage, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -122 ps (sequencer, see the known issues) | `make synth-top-small` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +4 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +11 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -444 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -260 ps (same path) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers and macro models excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan but three (see the known issues) | `make coverage` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
@@ -126,23 +126,23 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| registers | 67,608 | 15,594 | 47,094 (35,637) | +15 | +113 | `make synth-regs` |
-| cell input | 15,203 | 3,448 | 11,528 (9,265) | +17 | +201 | `make synth-cellin` |
-| demapper | 107,183 | 20,871 | 15,191 | +26 | +114 | `make synth-demap` |
+| registers | 68,144 | 15,595 | 53,040 (41,508) | +12 | +38 | `make synth-regs` |
+| cell input | 15,978 | 3,449 | 17,513 (15,135) | +35 | +149 | `make synth-cellin` |
+| demapper | 107,242 | 20,871 | 15,193 | +31 | +57 | `make synth-demap` |
 | bit deinterleaver | 228,646 | 56,090 | 52,917 (19,722) | +5 | -26 | `make synth-bitdi` |
-| pool | 104,220 | 25,356 | 227,244 (212,170) | +19 | +9 | `make synth-pool` |
-| sequencer | 10,718 | 2,324 | 1,691 | +26 | +161 | `make synth-seq` |
-| LDPC core | 449,514 | 78,992 | 171,347 (109,819) | +7 | +105 | `make synth-ldpc` |
+| pool | 102,048 | 25,361 | 233,919 (218,775) | +3 | +98 | `make synth-pool` |
+| sequencer | 11,531 | 2,328 | 1,787 | +21 | +137 | `make synth-seq` |
+| LDPC core | 460,251 | 78,991 | 199,769 (137,200) | +13 | +208 | `make synth-ldpc` |
 | BCH decoder | 179,812 | 9,821 | 24,538 | +64 | +226 | `make synth-bch` |
-| output | 9,269 | 1,386 | 1,273 | +112 | +265 | `make synth-out` |
-| whole large build | 1,159,545 | 213,146 | 546,366 (381,475) | +9 | -256 | `make synth-top` |
-| whole small build | 724,868 | 143,293 | 418,473 (313,715) | +14 | -122 | `make synth-top-small` |
+| output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
+| whole large build | 1,167,582 | 214,060 | 598,517 (432,340) | +4 | -444 | `make synth-top` |
+| whole small build | 727,347 | 143,622 | 418,669 (313,715) | +11 | -260 | `make synth-top-small` |
 
 Every figure above comes from one run of the final RTL with the constraints of
-`syn/mgz.sdc`, except the whole small build's, which was run before the bit
-deinterleaver's free-entry search was moved a cycle ahead. The RAM wrappers'
-own read register (see `doc/known_issues.rst`) adds most of the flops since
-the previous runs.
+`syn/mgz.sdc`, in which port delays count from a virtual clock at the
+registers. Both whole builds miss with ideal clocks on the bit
+deinterleaver's path from its sequential plan register into the parity row
+store's staging word, which also leads the unit's own figure.
 The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
@@ -160,23 +160,29 @@ timed at the slow (WC) and fast (BC) corners. A run passes with every net
 routed, no DRC violation left by the router, no negative slack at either
 corner and the routed netlist proved equal to the RTL.
 
-Slacks are the worst over each corner's paths, in ps. The figures were
-measured by the make target in the last column on the RTL as it stood before
-the demapper, the sequencer and the RAM wrappers were last changed, and the
-runs were not repeated on the final RTL. "x as any value" marks a check in which a value that the RTL leaves
+Cores are placed at 45% utilization, the BCH decoder at 25% and the LDPC
+core and the whole small build at 35% with 6 um halos around their macros
+(`syn/config.mk`).
+
+Slacks are the worst over each corner's paths, in ps. Each figure was
+measured by the make target in the last column on the final RTL of that
+unit. "x as any value" marks a check in which a value that the RTL leaves
 open (x) could take any value (see the known issues).
 
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| output | 12,108 | 0 | 1,474 | 51.5% | +164 / 0 | +45 / 0 | +548 / 0 | +39 / 0 | 0 | 0 | equal | `make pnr-out` |
-| sequencer | 12,083 | 0 | 1,776 | 47.9% | +316 / 0 | +50 / 0 | +611 / 0 | +25 / 0 | 0 | 0 | equal, x as any value | `make pnr-seq` |
-| demapper | 108,510 | 0 | 14,830 | 47.2% | +275 / 0 | +69 / 0 | +1071 / 0 | +28 / 0 | 0 | 0 | equal | `make pnr-demap` |
-| BCH decoder | 265,768 | 0 | 30,054 | 31.2% | +289 / 0 | +56 / 0 | +1044 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
+| output | 12,005 | 0 | 1,466 | 51.6% | +469 / 0 | +80 / 0 | +682 / 0 | +37 / 0 | 0 | 0 | equal | `make pnr-out` |
+| sequencer | 12,844 | 0 | 1,847 | 47.4% | +250 / 0 | +57 / 0 | +585 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
+| cell input | 33,532 | 66 | 18,734 | 47.4% | +551 / 0 | +63 / 0 | +724 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
+| registers | 103,773 | 72 | 55,390 | 46.5% | +242 / 0 | +67 / 0 | +560 / 0 | +26 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
+| demapper | 117,462 | 0 | 15,850 | 47.0% | +429 / 0 | +74 / 0 | +1059 / 0 | +32 / 0 | 0 | 0 | equal | `make pnr-demap` |
+| BCH decoder | 252,835 | 0 | 29,251 | 29.9% | +429 / 0 | +67 / 0 | +1078 / 0 | +29 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
+| pool | 257,182 | 414 | 247,572 | 46.7% | +159 / 0 | +32 / 0 | +516 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
+| bit deinterleaver | 262,049 | 86 | 55,629 | 47.0% | +530 / 0 | +64 / 0 | +1080 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
+| LDPC core | 787,319 | 679 | 222,980 | 38.1% | +297 / 0 | +68 / 0 | +613 / 0 | +12 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 
-The cell input, the register block, the bit deinterleaver, the pool, the
-LDPC core and the whole small build are not in the table: they
-failed a criterion or were not run, as `doc/known_issues.rst` lists under
-Layout with their figures.
+The whole small build is not in the table: its global route overflowed, as
+`doc/known_issues.rst` lists under Layout with its figures.
 
 ### Iterations the core leaves
 
