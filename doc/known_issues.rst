@@ -267,7 +267,7 @@ a weakness in what they prove.
 Features not built yet
 ----------------------
 
-- ``make pnr`` is not part of CI. A unit took 1 to 35 minutes on two or
+- ``make pnr`` is not part of CI. A unit took 1 to 40 minutes on two or
   three cores of a shared eight-core machine, the LDPC core the longest.
 - The gate-level runs (``make gate-reset``, ``make gate-sim``) are not part
   of CI and were run on the small build's synthesized netlist only, not on a

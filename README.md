@@ -160,9 +160,9 @@ timed at the slow (WC) and fast (BC) corners. A run passes with every net
 routed, no DRC violation left by the router, no negative slack at either
 corner and the routed netlist proved equal to the RTL.
 
-Cores are placed at 45% utilization, the BCH decoder at 25% and the LDPC
-core and the whole small build at 35% with 6 um halos around their macros
-(`syn/config.mk`).
+Each run's core area is sized for 45% utilization, the BCH decoder's for 25%
+and those of the LDPC core and the whole small build for 35% with 6 um
+halos around their macros (`syn/config.mk`).
 
 Slacks are the worst over each corner's paths, in ps. Each figure was
 measured by the make target in the last column on the final RTL of that
