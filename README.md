@@ -162,7 +162,8 @@ corner and the routed netlist proved equal to the RTL.
 
 Each run's core area is sized for 45% utilization, the BCH decoder's for 25%
 and those of the LDPC core and the whole small build for 35% with 6 um
-halos around their macros (`syn/config.mk`).
+halos around their macros (`syn/config.mk`). The flow keeps a database of
+every stage, so a run leaves up to 20 GB in `build/pnr` (the LDPC core).
 
 Slacks are the worst over each corner's paths, in ps. Each figure was
 measured by the make target in the last column on the final RTL of that
