@@ -223,18 +223,12 @@ Layout
 These runs of ``make pnr`` (README, Layout) miss a pass criterion, or leave
 a weakness in what they prove.
 
-- Whole small build (``make pnr-small``): 722,018 cells after synthesis and
-  989 macros (846 ``fakeregfile_64x64``). At 45% utilization with 2 um macro
-  halos, global routing stopped with congestion: 448,842 tracks of
-  overflow, mostly on M6, and 5.3% of the die above what detailed routing
-  can fill, worst at 333% in the channels between the check-message RAM's
-  macros. After clock tree synthesis that run's timing repair ended with no
-  negative setup or hold slack. A second attempt at 35% with 6 um halos, the
-  setting that let the LDPC core route, was stopped during clock tree
-  synthesis, because its memory and that of the LDPC core's detailed
-  routing left too little for the CI run on the same machine. It was not
-  run again. The first attempt was made on the RTL before the last
-  sequencer change.
+- Whole small build (``make pnr-small``): it passes every layout criterion
+  only at 35% utilization with 6 um macro halos. At 45% with 2 um halos
+  global routing stopped with 448,842 tracks of overflow on 5.3% of the die,
+  worst at 333% in the channels between the check-message RAM's macros.
+  The run leaves about 29 GB in ``build/pnr`` and needs up to 13 GB of
+  memory.
 - LDPC core (``make pnr-ldpc``): it passes every criterion, but only at 35%
   utilization with 6 um halos around its 679 macros. At 45% with 2 um halos
   (the other units' setting) global routing stopped with 25,023 tracks of
@@ -243,7 +237,7 @@ a weakness in what they prove.
   packed macros.
 - Each unit run takes its reset input as asynchronous (a false path), so the
   release of the reset from the top's synchronizers is timed only in the
-  whole small build, which did not finish. Recovery and removal inside a
+  whole small build. Recovery and removal inside a
   unit are timed from clock tree synthesis on.
 - The references of the cell input, the register block, the bit
   deinterleaver, the pool, the LDPC core and the BCH decoder hold x, so their equivalence

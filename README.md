@@ -163,7 +163,8 @@ corner and the routed netlist proved equal to the RTL.
 Each run's core area is sized for 45% utilization, the BCH decoder's for 25%
 and those of the LDPC core and the whole small build for 35% with 6 um
 halos around their macros (`syn/config.mk`). The flow keeps a database of
-every stage, so a run leaves up to 20 GB in `build/pnr` (the LDPC core).
+every stage, so a run leaves up to 29 GB in `build/pnr` (the whole small
+build).
 
 Slacks are the worst over each corner's paths, in ps. Each figure was
 measured by the make target in the last column on the final RTL of that
@@ -181,9 +182,7 @@ open (x) could take any value (see the known issues).
 | pool | 257,182 | 414 | 247,572 | 46.7% | +159 / 0 | +32 / 0 | +516 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
 | bit deinterleaver | 262,049 | 86 | 55,629 | 47.0% | +530 / 0 | +64 / 0 | +1080 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 787,319 | 679 | 222,980 | 38.1% | +297 / 0 | +68 / 0 | +613 / 0 | +12 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
-
-The whole small build is not in the table: its global route overflowed, as
-`doc/known_issues.rst` lists under Layout with its figures.
+| whole small build | 1,188,333 | 989 | 447,160 | 36.8% | +266 / 0 | +30 / 0 | +713 / 0 | +9 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Iterations the core leaves
 
