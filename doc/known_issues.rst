@@ -220,16 +220,17 @@ Missed targets
 Layout
 ------
 
-These runs of ``make pnr`` (README, Layout) miss a pass criterion, or leave
-a weakness in what they prove.
+Every run of ``make pnr`` passes its criteria (README, Layout), each run by
+its own target. ``make pnr``, which runs them in turn, was not run as one
+command. The settings that some runs needed and the weaknesses of what the
+runs prove are these.
 
-- Whole small build (``make pnr-small``): it passes every layout criterion
-  only at 35% utilization with 6 um macro halos. At 45% with 2 um halos
+- Whole small build (``make pnr-small``): it passes only at 35% utilization with 6 um macro halos. At 45% with 2 um halos
   global routing stopped with 448,842 tracks of overflow on 5.3% of the die,
   worst at 333% in the channels between the check-message RAM's macros.
   The run leaves about 29 GB in ``build/pnr`` and needs up to 13 GB of
   memory.
-- LDPC core (``make pnr-ldpc``): it passes every criterion, but only at 35%
+- LDPC core (``make pnr-ldpc``): it passes only at 35%
   utilization with 6 um halos around its 679 macros. At 45% with 2 um halos
   (the other units' setting) global routing stopped with 25,023 tracks of
   overflow on 1.4% of the die, and at 35% with 2 um halos with 12,777 on
@@ -262,7 +263,8 @@ Features not built yet
 ----------------------
 
 - ``make pnr`` is not part of CI. A unit took 1 to 40 minutes on two or
-  three cores of a shared eight-core machine, the LDPC core the longest.
+  three cores of a shared eight-core machine, the LDPC core the longest,
+  and the whole small build 35 minutes on six.
 - The gate-level runs (``make gate-reset``, ``make gate-sim``) are not part
   of CI and were run on the small build's synthesized netlist only, not on a
   routed one and not on the large build. Both pass. The netlist was not
