@@ -82,7 +82,20 @@ Verilator with coverage and its C++ at ``-O0``, and runs ``mem_qpsk`` on it,
 so the testbench keeps building and running in Verilator as well as in the
 project's simulator. ``make coverage`` reuses that build and that run.
 
-The final tree was timed with two runs of ``.ci/run`` at once, each on a
+The final tree passed one run of ``.ci/run`` on a clean clone with an empty
+``HOME`` and ``CI=true``, confined to four cores (``taskset -c 0-3``) while
+layout runs used the other four of the same 8-core machine: 3,054 s (51
+minutes) in all, the vector sets first in 64 s. Its steps took, wall and
+CPU: ``lint`` 202 s and 80 s, ``elab`` 13 s and 4 s, ``mutants`` 152 s and
+189 s, ``mutants-equiv`` 108 s and 35 s, ``formal`` 468 s and 243 s,
+``test-verilator`` 799 s and 736 s, ``test`` 2,215 s and 4,620 s, and
+``coverage`` 770 s and 1,630 s, 7,537 s of CPU time in all. It was not
+timed on two cores. The figures below are those of the tree before the last
+layout, sequencer, pool, bit deinterleaver and BCH changes and before
+``frame_errors``, ``reset_core_reads`` and ``sat_drop_unmapped`` were
+added, whose steps took 6,230 s of CPU time on two cores.
+
+The earlier tree was timed with two runs of ``.ci/run`` at once, each on a
 clean clone with an empty ``HOME`` and ``CI=true``, one confined to two cores
 (``taskset -c 0,1``) and one to the other six of the same 8-core machine,
 with no other work running. Both passed. The two-core run took 3,817 s
@@ -224,32 +237,28 @@ reads. A line is hit when any block that contains it ran, and a branch is
 one arm of an ``if`` or a ``case`` item.
 
 The figures below come from the ``make coverage`` step of one run of
-``.ci/run`` on a clean clone of the tree before ``frame_errors`` and
-``reset_core_reads`` were added, which ran 636 unit-bench checks and the ten
-top-level tests of the set then, all passing. That run left
-``cp_error.cell_count``, ``cp_error.code_invalid`` and ``c_core_reset_busy``
-unhit. The two tests were added for them, and ``make coverage-top
-COV_TOP_TESTS="frame_errors reset_core_reads"`` on the small build hit
-``cp_error.cell_count`` 3 times, ``cp_error.code_invalid`` once and
-``c_core_reset_busy`` once. The line and branch figures were not measured
-again with the two tests, nor with ``sat_drop_unmapped``, which was added
-later. The bound checkers and the macro simulation models
-are excluded whole, with the reasons in ``dv/coverage/exclusions.txt``.
+``.ci/run`` on a clean clone of the final tree, which ran 636 unit-bench
+checks and the 13 top-level tests of the set, all passing. Every cover point
+of the table above was hit (``cp_error.cell_count`` and
+``cp_error.code_invalid`` 3 times each by ``frame_errors``, and
+``c_core_reset_busy`` once by ``reset_core_reads``). The bound checkers and
+the macro simulation models are excluded whole, with the reasons in
+``dv/coverage/exclusions.txt``.
 
 ========  ==================  ==================
 folder    lines               branches
 ========  ==================  ==================
-bch       341/397 85.9%       132/132 100.0%
-bitdi     1206/1224 98.5%     392/396 99.0%
+bch       392/448 87.5%       140/140 100.0%
+bitdi     1245/1263 98.6%     396/400 99.0%
 cellin    768/780 98.5%       243/250 97.2%
 common    97/97 100.0%        50/50 100.0%
 demap     189/189 100.0%      74/74 100.0%
 ldpc      314/314 100.0%      100/100 100.0%
 out       239/239 100.0%      79/80 98.8%
-pool      456/456 100.0%      206/206 100.0%
+pool      484/484 100.0%      212/212 100.0%
 regs      523/523 100.0%      112/112 100.0%
-seq       448/452 99.1%       136/138 98.6%
-total     4581/4671 98.1%     1524/1538 99.1%
+seq       457/461 99.1%       134/136 98.5%
+total     4708/4798 98.1%     1540/1554 99.1%
 ========  ==================  ==================
 
 The lines and branches left unhit were not examined one by one for whether

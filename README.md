@@ -116,7 +116,7 @@ a top-level test in the large build.
 | the same, whole small build | 0 ps or more | +11 ps | `make synth-top-small` |
 | worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -444 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
 | the same, whole small build | 0 ps or more | -260 ps (same path) | `make synth-top-small` |
-| line and branch coverage of the RTL, bound checkers and macro models excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan but three (see the known issues) | `make coverage` |
+| line and branch coverage of the RTL, bound checkers and macro models excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
 cells' area, with the PDK macros' area in parentheses where the unit has
