@@ -354,7 +354,6 @@ module mgz_bitdi_merge
     end
   end
 
-
   assign hold = merge_hold;
 
   // whether a piece or chunk of the lane's closing frame is still here, a

@@ -114,7 +114,7 @@ module mgz_seq
   logic iter_closed_q;
   logic [GROUPS-1:0] touched_q;
   logic [GROUP_SPAN-1:0] touched_span;
-  // the counters are read only by the bound checker
+  // the counters and busy flags are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUPS-1:0][PEND_W-1:0] pend_q;
   logic [GROUP_SPAN-1:0] busy;
