@@ -5,11 +5,25 @@ VERILATOR ?= verilator
 SLANG ?= slang
 BUILDS := large small
 
-.PHONY: all lint test elab $(addprefix lint-,$(BUILDS))
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS := rtl/lint/verible_format.flags
+SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
+
+.PHONY: all lint test elab format lint-format $(addprefix lint-,$(BUILDS))
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# every SystemVerilog file must be what the formatter makes of it
+lint-format:
+	@bad=0; for file in $(SV_SOURCES); do \
+	  $(VERIBLE_FORMAT) --flagfile $(FORMAT_FLAGS) --verify $$file >/dev/null 2>&1 || \
+	    { echo "not formatted: $$file"; bad=1; }; \
+	done; exit $$bad
+
+format:
+	@for file in $(SV_SOURCES); do $(VERIBLE_FORMAT) --flagfile $(FORMAT_FLAGS) --inplace $$file || exit 1; done
 
 $(addprefix lint-,$(BUILDS)): lint-%: rtl/mgz_%.f
 	$(VERILATOR) --lint-only -Wall --top-module mgz_top rtl/lint/waivers.vlt -F $<

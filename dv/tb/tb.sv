@@ -1,8 +1,8 @@
 module tb #(
-  parameter int unsigned LANES = 360,
-  parameter int unsigned STREAMS = 8,
-  parameter int unsigned SLOTS = 6,
-  parameter int unsigned CHIEN_PAR = 90
+    parameter int unsigned LANES = 360,
+    parameter int unsigned STREAMS = 8,
+    parameter int unsigned SLOTS = 6,
+    parameter int unsigned CHIEN_PAR = 90
 );
   import tb_pkg::*;
   import mgz_pkg::REG_ADDR_W;
@@ -22,7 +22,7 @@ module tb #(
   logic sat_rst_n = 1'b1;
 
   // a test may stop the core clock (held low) while the satellite clock runs
-  bit core_clock_held = 1'b0;
+  bit   core_clock_held = 1'b0;
 
   always #(CORE_HALF_PS) clk = core_clock_held ? 1'b0 : ~clk;
 
@@ -96,220 +96,216 @@ module tb #(
   logic irq_error;
 
   // a synthesized netlist has its build's sizes and no parameters
-`ifdef MGZ_GATE_LEVEL
-  mgz_top u_dut (
-`else
   mgz_top #(
-    .LANES(LANES),
-    .STREAMS(STREAMS),
-    .SLOTS(SLOTS),
-    .CHIEN_PAR(CHIEN_PAR)
-  ) u_dut (
+`ifndef MGZ_GATE_LEVEL
+      .LANES(LANES),
+      .STREAMS(STREAMS),
+      .SLOTS(SLOTS),
+      .CHIEN_PAR(CHIEN_PAR)
 `endif
-    .clk(clk),
-    .rst_n(rst_n),
-    .sat_clk(sat_clk),
-    .sat_rst_n(sat_rst_n),
-    .s_axil_awaddr(s_axil_awaddr),
-    .s_axil_awprot(s_axil_awprot),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wdata(s_axil_wdata),
-    .s_axil_wstrb(s_axil_wstrb),
-    .s_axil_wvalid(s_axil_wvalid),
-    .s_axil_wready(s_axil_wready),
-    .s_axil_bresp(s_axil_bresp),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_bready(s_axil_bready),
-    .s_axil_araddr(s_axil_araddr),
-    .s_axil_arprot(s_axil_arprot),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata(s_axil_rdata),
-    .s_axil_rresp(s_axil_rresp),
-    .s_axil_rvalid(s_axil_rvalid),
-    .s_axil_rready(s_axil_rready),
-    .m_axi_arid(m_axi_arid),
-    .m_axi_araddr(m_axi_araddr),
-    .m_axi_arlen(m_axi_arlen),
-    .m_axi_arsize(m_axi_arsize),
-    .m_axi_arburst(m_axi_arburst),
-    .m_axi_arcache(m_axi_arcache),
-    .m_axi_arprot(m_axi_arprot),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_rid(m_axi_rid),
-    .m_axi_rdata(m_axi_rdata),
-    .m_axi_rresp(m_axi_rresp),
-    .m_axi_rlast(m_axi_rlast),
-    .m_axi_rvalid(m_axi_rvalid),
-    .m_axi_rready(m_axi_rready),
-    .m_axi_awid(m_axi_awid),
-    .m_axi_awaddr(m_axi_awaddr),
-    .m_axi_awlen(m_axi_awlen),
-    .m_axi_awsize(m_axi_awsize),
-    .m_axi_awburst(m_axi_awburst),
-    .m_axi_awcache(m_axi_awcache),
-    .m_axi_awprot(m_axi_awprot),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wdata(m_axi_wdata),
-    .m_axi_wstrb(m_axi_wstrb),
-    .m_axi_wlast(m_axi_wlast),
-    .m_axi_wvalid(m_axi_wvalid),
-    .m_axi_wready(m_axi_wready),
-    .m_axi_bid(m_axi_bid),
-    .m_axi_bresp(m_axi_bresp),
-    .m_axi_bvalid(m_axi_bvalid),
-    .m_axi_bready(m_axi_bready),
-    .s_axis_tdata(s_axis_tdata),
-    .s_axis_tuser(s_axis_tuser),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .irq_stream(irq_stream),
-    .irq_error(irq_error)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sat_clk(sat_clk),
+      .sat_rst_n(sat_rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .irq_stream(irq_stream),
+      .irq_error(irq_error)
   );
 
   tb_axil_master #(
-    .ADDR_W(REG_ADDR_W)
+      .ADDR_W(REG_ADDR_W)
   ) u_axil (
-    .clk(clk),
-    .rst_n(rst_n),
-    .awaddr(s_axil_awaddr),
-    .awprot(s_axil_awprot),
-    .awvalid(s_axil_awvalid),
-    .awready(s_axil_awready),
-    .wdata(s_axil_wdata),
-    .wstrb(s_axil_wstrb),
-    .wvalid(s_axil_wvalid),
-    .wready(s_axil_wready),
-    .bresp(s_axil_bresp),
-    .bvalid(s_axil_bvalid),
-    .bready(s_axil_bready),
-    .araddr(s_axil_araddr),
-    .arprot(s_axil_arprot),
-    .arvalid(s_axil_arvalid),
-    .arready(s_axil_arready),
-    .rdata(s_axil_rdata),
-    .rresp(s_axil_rresp),
-    .rvalid(s_axil_rvalid),
-    .rready(s_axil_rready)
+      .clk(clk),
+      .rst_n(rst_n),
+      .awaddr(s_axil_awaddr),
+      .awprot(s_axil_awprot),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .wdata(s_axil_wdata),
+      .wstrb(s_axil_wstrb),
+      .wvalid(s_axil_wvalid),
+      .wready(s_axil_wready),
+      .bresp(s_axil_bresp),
+      .bvalid(s_axil_bvalid),
+      .bready(s_axil_bready),
+      .araddr(s_axil_araddr),
+      .arprot(s_axil_arprot),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .rdata(s_axil_rdata),
+      .rresp(s_axil_rresp),
+      .rvalid(s_axil_rvalid),
+      .rready(s_axil_rready)
   );
 
   tb_axi_mem #(
-    .ADDR_W(AXI_ADDR_W),
-    .DATA_W(AXI_DATA_W),
-    .ID_W(AXI_ID_W)
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W),
+      .ID_W  (AXI_ID_W)
   ) u_mem (
-    .clk(clk),
-    .rst_n(rst_n),
-    .arid(m_axi_arid),
-    .araddr(m_axi_araddr),
-    .arlen(m_axi_arlen),
-    .arsize(m_axi_arsize),
-    .arburst(m_axi_arburst),
-    .arcache(m_axi_arcache),
-    .arprot(m_axi_arprot),
-    .arvalid(m_axi_arvalid),
-    .arready(m_axi_arready),
-    .rid(m_axi_rid),
-    .rdata(m_axi_rdata),
-    .rresp(m_axi_rresp),
-    .rlast(m_axi_rlast),
-    .rvalid(m_axi_rvalid),
-    .rready(m_axi_rready),
-    .awid(m_axi_awid),
-    .awaddr(m_axi_awaddr),
-    .awlen(m_axi_awlen),
-    .awsize(m_axi_awsize),
-    .awburst(m_axi_awburst),
-    .awcache(m_axi_awcache),
-    .awprot(m_axi_awprot),
-    .awvalid(m_axi_awvalid),
-    .awready(m_axi_awready),
-    .wdata(m_axi_wdata),
-    .wstrb(m_axi_wstrb),
-    .wlast(m_axi_wlast),
-    .wvalid(m_axi_wvalid),
-    .wready(m_axi_wready),
-    .bid(m_axi_bid),
-    .bresp(m_axi_bresp),
-    .bvalid(m_axi_bvalid),
-    .bready(m_axi_bready)
+      .clk(clk),
+      .rst_n(rst_n),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .arsize(m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot(m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid(m_axi_rid),
+      .rdata(m_axi_rdata),
+      .rresp(m_axi_rresp),
+      .rlast(m_axi_rlast),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awsize(m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot(m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready)
   );
 
   tb_sat_source #(
-    .TUSER_W(SAT_TUSER_W)
+      .TUSER_W(SAT_TUSER_W)
   ) u_sat (
-    .sat_clk(sat_clk),
-    .tdata(s_axis_tdata),
-    .tuser(s_axis_tuser),
-    .tvalid(s_axis_tvalid),
-    .tready(s_axis_tready)
+      .sat_clk(sat_clk),
+      .tdata  (s_axis_tdata),
+      .tuser  (s_axis_tuser),
+      .tvalid (s_axis_tvalid),
+      .tready (s_axis_tready)
   );
 
   tb_irq_watch #(
-    .STREAMS(STREAMS)
+      .STREAMS(STREAMS)
   ) u_irq (
-    .clk(clk),
-    .rst_n(rst_n),
-    .irq_stream(irq_stream),
-    .irq_error(irq_error)
+      .clk(clk),
+      .rst_n(rst_n),
+      .irq_stream(irq_stream),
+      .irq_error(irq_error)
   );
 
   tb_port_monitor u_ports (
-    .clk(clk),
-    .rst_n(rst_n),
-    .sat_clk(sat_clk),
-    .sat_rst_n(sat_rst_n),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wready(s_axil_wready),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rvalid(s_axil_rvalid),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_rready(m_axi_rready),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_wvalid(m_axi_wvalid),
-    .m_axi_bready(m_axi_bready),
-    .s_axis_tready(s_axis_tready)
+      .clk(clk),
+      .rst_n(rst_n),
+      .sat_clk(sat_clk),
+      .sat_rst_n(sat_rst_n),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rvalid(s_axil_rvalid),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_bready(m_axi_bready),
+      .s_axis_tready(s_axis_tready)
   );
 
   tb_cover #(
-    .STREAMS(STREAMS)
+      .STREAMS(STREAMS)
   ) u_cover (
-    .clk(clk),
-    .rst_n(rst_n),
-    .sat_clk(sat_clk),
-    .sat_rst_n(sat_rst_n),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_bready(s_axil_bready),
-    .s_axil_bresp(s_axil_bresp),
-    .s_axil_rvalid(s_axil_rvalid),
-    .s_axil_rready(s_axil_rready),
-    .s_axil_rresp(s_axil_rresp),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_rvalid(m_axi_rvalid),
-    .m_axi_rready(m_axi_rready),
-    .m_axi_rlast(m_axi_rlast),
-    .m_axi_rresp(m_axi_rresp),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wvalid(m_axi_wvalid),
-    .m_axi_wready(m_axi_wready),
-    .m_axi_bvalid(m_axi_bvalid),
-    .m_axi_bready(m_axi_bready),
-    .m_axi_bresp(m_axi_bresp),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .irq_stream(irq_stream),
-    .irq_error(irq_error)
+      .clk(clk),
+      .rst_n(rst_n),
+      .sat_clk(sat_clk),
+      .sat_rst_n(sat_rst_n),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rresp(s_axil_rresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bresp(m_axi_bresp),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .irq_stream(irq_stream),
+      .irq_error(irq_error)
   );
 
-  tb_scoreboard #(
-    .STREAMS(STREAMS)
-  ) u_score ();
+  tb_scoreboard #(.STREAMS(STREAMS)) u_score ();
 
   // cycle watchdog
   longint unsigned core_cycles = 0;

@@ -1,45 +1,45 @@
 module tb_axi_mem #(
-  parameter int unsigned ADDR_W = 40,
-  parameter int unsigned DATA_W = 128,
-  parameter int unsigned ID_W = 4
+    parameter int unsigned ADDR_W = 40,
+    parameter int unsigned DATA_W = 128,
+    parameter int unsigned ID_W   = 4
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [    ID_W-1:0] arid,
-  input  logic [  ADDR_W-1:0] araddr,
-  input  logic [         7:0] arlen,
-  input  logic [         2:0] arsize,
-  input  logic [         1:0] arburst,
-  input  logic [         3:0] arcache,
-  input  logic [         2:0] arprot,
-  input  logic                arvalid,
-  output logic                arready,
-  output logic [    ID_W-1:0] rid,
-  output logic [  DATA_W-1:0] rdata,
-  output logic [         1:0] rresp,
-  output logic                rlast,
-  output logic                rvalid,
-  input  logic                rready,
+    input  logic [  ID_W-1:0] arid,
+    input  logic [ADDR_W-1:0] araddr,
+    input  logic [       7:0] arlen,
+    input  logic [       2:0] arsize,
+    input  logic [       1:0] arburst,
+    input  logic [       3:0] arcache,
+    input  logic [       2:0] arprot,
+    input  logic              arvalid,
+    output logic              arready,
+    output logic [  ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [       1:0] rresp,
+    output logic              rlast,
+    output logic              rvalid,
+    input  logic              rready,
 
-  input  logic [    ID_W-1:0] awid,
-  input  logic [  ADDR_W-1:0] awaddr,
-  input  logic [         7:0] awlen,
-  input  logic [         2:0] awsize,
-  input  logic [         1:0] awburst,
-  input  logic [         3:0] awcache,
-  input  logic [         2:0] awprot,
-  input  logic                awvalid,
-  output logic                awready,
-  input  logic [  DATA_W-1:0] wdata,
-  input  logic [DATA_W/8-1:0] wstrb,
-  input  logic                wlast,
-  input  logic                wvalid,
-  output logic                wready,
-  output logic [    ID_W-1:0] bid,
-  output logic [         1:0] bresp,
-  output logic                bvalid,
-  input  logic                bready
+    input  logic [    ID_W-1:0] awid,
+    input  logic [  ADDR_W-1:0] awaddr,
+    input  logic [         7:0] awlen,
+    input  logic [         2:0] awsize,
+    input  logic [         1:0] awburst,
+    input  logic [         3:0] awcache,
+    input  logic [         2:0] awprot,
+    input  logic                awvalid,
+    output logic                awready,
+    input  logic [  DATA_W-1:0] wdata,
+    input  logic [DATA_W/8-1:0] wstrb,
+    input  logic                wlast,
+    input  logic                wvalid,
+    output logic                wready,
+    output logic [    ID_W-1:0] bid,
+    output logic [         1:0] bresp,
+    output logic                bvalid,
+    input  logic                bready
 );
   import tb_pkg::*;
 
@@ -168,7 +168,7 @@ module tb_axi_mem #(
 
   function automatic logic [31:0] read_word(logic [ADDR_W-1:0] addr);
     int unsigned lane = int'(addr[BEAT_SHIFT-1:2]);
-    beat_key_t key = key_of(addr);
+    beat_key_t   key = key_of(addr);
     if (!image.exists(key)) return 'x;
     return image[key][32*lane+:32];
   endfunction
@@ -243,7 +243,9 @@ module tb_axi_mem #(
       tb_error($sformatf("cannot open memory image %s", file_name));
       return;
     end
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       line = "";
       void'($fgets(line, fd));
       if (line.len() < 2 || line.substr(0, 0) == "#" || line.substr(0, 1) == "//") continue;
@@ -277,18 +279,19 @@ module tb_axi_mem #(
 
   // address channel checks shared by reads and writes
   function automatic void check_request(string channel, logic [ID_W-1:0] id,
-                                        logic [ADDR_W-1:0] addr, logic [7:0] len,
-                                        logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
-                                        logic [2:0] prot);
+                                        logic [ADDR_W-1:0] addr, logic [7:0] len, logic [2:0] size,
+                                        logic [1:0] burst, logic [3:0] cache, logic [2:0] prot);
     if (size !== 3'd4) protocol_error($sformatf("%s size %0d", channel, size));
     if (burst !== 2'b01) protocol_error($sformatf("%s burst %0d, not INCR", channel, burst));
     if (cache !== 4'b0011) protocol_error($sformatf("%s cache 0x%0h", channel, cache));
     if (prot !== 3'b000) protocol_error($sformatf("%s prot 0x%0h", channel, prot));
-    if (addr[BEAT_SHIFT-1:0] !== '0) protocol_error($sformatf("%s address 0x%0h unaligned", channel, addr));
+    if (addr[BEAT_SHIFT-1:0] !== '0)
+      protocol_error($sformatf("%s address 0x%0h unaligned", channel, addr));
     if (crosses_4k(addr, int'(len) + 1)) begin
       protocol_error($sformatf("%s burst 0x%0h len %0d crosses 4 KB", channel, addr, len));
     end
-    if ($isunknown({id, addr, len})) protocol_error($sformatf("%s request has unknown bits", channel));
+    if ($isunknown({id, addr, len}))
+      protocol_error($sformatf("%s request has unknown bits", channel));
   endfunction
 
   task automatic commit_write();
@@ -303,8 +306,9 @@ module tb_axi_mem #(
       logic [1:0] beat_resp = region_resp(addr, 1'b1);
       beat = w_queue.pop_front();
       if (beat.last !== (n == burst.beats - 1)) begin
-        protocol_error($sformatf("wlast %0b on beat %0d of %0d at 0x%0h", beat.last, n, burst.beats,
-                                 burst.addr));
+        protocol_error(
+            $sformatf("wlast %0b on beat %0d of %0d at 0x%0h", beat.last, n, burst.beats, burst.addr
+            ));
       end
       if (beat.strobe !== '1) protocol_error($sformatf("partial strobe at 0x%0h", addr));
       if (beat_resp != RESP_OKAY) resp = beat_resp;
@@ -314,9 +318,9 @@ module tb_axi_mem #(
     response.resp = resp;
     response.ready_cycle = cycle + longint'(pick_latency(write_latency_min, write_latency_max));
     b_queue.push_back(response);
-    record.addr = burst.addr;
+    record.addr  = burst.addr;
     record.beats = burst.beats;
-    record.resp = resp;
+    record.resp  = resp;
     record.cycle = cycle;
     write_log.push_back(record);
     write_bursts++;
@@ -346,7 +350,7 @@ module tb_axi_mem #(
       if (read_ready(id)) candidates.push_back(id);
     end
     if (candidates.size() == 0) return -1;
-    return int'(candidates[$urandom_range(candidates.size() - 1, 0)]);
+    return int'(candidates[$urandom_range(candidates.size()-1, 0)]);
   endfunction
 
   task automatic drop_all();
@@ -390,7 +394,8 @@ module tb_axi_mem #(
       if (aw_pending && aw_last !== {awid, awaddr, awlen, awsize, awburst, awcache, awprot}) begin
         protocol_error("write request changed while waiting");
       end
-      if (w_pending && w_last !== {wdata, wstrb, wlast}) protocol_error("write data changed while waiting");
+      if (w_pending && w_last !== {wdata, wstrb, wlast})
+        protocol_error("write data changed while waiting");
       if (ar_pending && !arvalid) protocol_error("arvalid dropped before arready");
       if (aw_pending && !awvalid) protocol_error("awvalid dropped before awready");
       if (w_pending && !wvalid) protocol_error("wvalid dropped before wready");
@@ -441,7 +446,7 @@ module tb_axi_mem #(
           rlast <= head.sent + 1 == head.beats;
         end else begin
           rvalid <= 1'b0;
-          rlast <= 1'b0;
+          rlast  <= 1'b0;
         end
       end
 
@@ -457,14 +462,14 @@ module tb_axi_mem #(
       end
       if (wvalid && wready) begin
         write_beat_t beat;
-        beat.data = wdata;
+        beat.data   = wdata;
         beat.strobe = wstrb;
-        beat.last = wlast;
+        beat.last   = wlast;
         w_queue.push_back(beat);
       end
       while (aw_queue.size() != 0 && w_queue.size() >= aw_queue[0].beats) commit_write();
       awready <= chance(aw_ready_pct);
-      wready <= chance(w_ready_pct);
+      wready  <= chance(w_ready_pct);
 
       // write responses, in order
       if (bvalid && bready) begin

@@ -1,28 +1,28 @@
 module tb_axil_master #(
-  parameter int unsigned ADDR_W = 20
+    parameter int unsigned ADDR_W = 20
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  output logic [ADDR_W-1:0] awaddr,
-  output logic [       2:0] awprot,
-  output logic              awvalid,
-  input  logic              awready,
-  output logic [      31:0] wdata,
-  output logic [       3:0] wstrb,
-  output logic              wvalid,
-  input  logic              wready,
-  input  logic [       1:0] bresp,
-  input  logic              bvalid,
-  output logic              bready,
-  output logic [ADDR_W-1:0] araddr,
-  output logic [       2:0] arprot,
-  output logic              arvalid,
-  input  logic              arready,
-  input  logic [      31:0] rdata,
-  input  logic [       1:0] rresp,
-  input  logic              rvalid,
-  output logic              rready
+    output logic [ADDR_W-1:0] awaddr,
+    output logic [       2:0] awprot,
+    output logic              awvalid,
+    input  logic              awready,
+    output logic [      31:0] wdata,
+    output logic [       3:0] wstrb,
+    output logic              wvalid,
+    input  logic              wready,
+    input  logic [       1:0] bresp,
+    input  logic              bvalid,
+    output logic              bready,
+    output logic [ADDR_W-1:0] araddr,
+    output logic [       2:0] arprot,
+    output logic              arvalid,
+    input  logic              arready,
+    input  logic [      31:0] rdata,
+    input  logic [       1:0] rresp,
+    input  logic              rvalid,
+    output logic              rready
 );
   import tb_pkg::*;
 
@@ -66,8 +66,7 @@ module tb_axil_master #(
     repeat (cycles) @(posedge clk);
   endtask
 
-  task automatic drive_aw(input logic [31:0] addr, input int unsigned epoch,
-                          output bit ok);
+  task automatic drive_aw(input logic [31:0] addr, input int unsigned epoch, output bit ok);
     int unsigned waited = 0;
     random_wait();
     awaddr  <= ADDR_W'(addr);
@@ -215,8 +214,9 @@ module tb_axil_master #(
     reg_write_raw(addr, data, 4'hF, resp);
     check_count++;
     if (resp !== expected_resp) begin
-      tb_error($sformatf("write 0x%05h = 0x%08h: response %0d, expected %0d", addr, data, resp,
-                         expected_resp));
+      tb_error($sformatf(
+               "write 0x%05h = 0x%08h: response %0d, expected %0d", addr, data, resp, expected_resp
+               ));
     end
   endtask
 
@@ -236,8 +236,9 @@ module tb_axil_master #(
     if (resp !== expected_resp) begin
       tb_error($sformatf("read 0x%05h: response %0d, expected %0d", addr, resp, expected_resp));
     end else if ((data & mask) !== (expected & mask)) begin
-      tb_error($sformatf("read 0x%05h: 0x%08h, expected 0x%08h under mask 0x%08h", addr, data,
-                         expected, mask));
+      tb_error($sformatf(
+               "read 0x%05h: 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, expected, mask
+               ));
     end
   endtask
 

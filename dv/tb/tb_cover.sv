@@ -1,35 +1,35 @@
 // cover points of the test plan seen at the ports of mgz_top
 module tb_cover #(
-  parameter int unsigned STREAMS = 8,
-  parameter int unsigned STALL_CYCLES = 2000
+    parameter int unsigned STREAMS = 8,
+    parameter int unsigned STALL_CYCLES = 2000
 ) (
-  input logic               clk,
-  input logic               rst_n,
-  input logic               sat_clk,
-  input logic               sat_rst_n,
-  input logic               s_axil_bvalid,
-  input logic               s_axil_bready,
-  input logic [        1:0] s_axil_bresp,
-  input logic               s_axil_rvalid,
-  input logic               s_axil_rready,
-  input logic [        1:0] s_axil_rresp,
-  input logic               m_axi_arvalid,
-  input logic               m_axi_arready,
-  input logic               m_axi_rvalid,
-  input logic               m_axi_rready,
-  input logic               m_axi_rlast,
-  input logic [        1:0] m_axi_rresp,
-  input logic               m_axi_awvalid,
-  input logic               m_axi_awready,
-  input logic               m_axi_wvalid,
-  input logic               m_axi_wready,
-  input logic               m_axi_bvalid,
-  input logic               m_axi_bready,
-  input logic [        1:0] m_axi_bresp,
-  input logic               s_axis_tvalid,
-  input logic               s_axis_tready,
-  input logic [STREAMS-1:0] irq_stream,
-  input logic               irq_error
+    input logic               clk,
+    input logic               rst_n,
+    input logic               sat_clk,
+    input logic               sat_rst_n,
+    input logic               s_axil_bvalid,
+    input logic               s_axil_bready,
+    input logic [        1:0] s_axil_bresp,
+    input logic               s_axil_rvalid,
+    input logic               s_axil_rready,
+    input logic [        1:0] s_axil_rresp,
+    input logic               m_axi_arvalid,
+    input logic               m_axi_arready,
+    input logic               m_axi_rvalid,
+    input logic               m_axi_rready,
+    input logic               m_axi_rlast,
+    input logic [        1:0] m_axi_rresp,
+    input logic               m_axi_awvalid,
+    input logic               m_axi_awready,
+    input logic               m_axi_wvalid,
+    input logic               m_axi_wready,
+    input logic               m_axi_bvalid,
+    input logic               m_axi_bready,
+    input logic [        1:0] m_axi_bresp,
+    input logic               s_axis_tvalid,
+    input logic               s_axis_tready,
+    input logic [STREAMS-1:0] irq_stream,
+    input logic               irq_error
 );
 
   logic sat_taken;
@@ -69,21 +69,32 @@ module tb_cover #(
     irq_stream_q <= irq_stream;
     irq_error_q <= irq_error;
     if (!rst_n) reads_open <= 0;
-    else reads_open <= reads_open + 32'(m_axi_arvalid && m_axi_arready) - 32'(read_taken && m_axi_rlast);
+    else
+      reads_open <= reads_open + 32'(m_axi_arvalid && m_axi_arready) - 32'(read_taken && m_axi_rlast);
   end
 
   always @(posedge sat_clk) sat_rst_n_q <= sat_rst_n;
 
-  c_lanes_together: cover property (@(posedge clk) rst_n && read_taken && sat_seen_q);
-  c_write_stall: cover property (@(posedge clk) stall_count == STALL_CYCLES && sat_during_stall);
-  c_read_error: cover property (@(posedge clk) rst_n && read_taken && (m_axi_rresp != 2'b00));
-  c_write_error: cover property (@(posedge clk) rst_n && m_axi_bvalid && m_axi_bready && (m_axi_bresp != 2'b00));
-  c_reg_refused: cover property (@(posedge clk) rst_n && s_axil_bvalid && s_axil_bready && (s_axil_bresp == 2'b10));
-  c_reg_decerr: cover property (@(posedge clk) rst_n && ((s_axil_bvalid && s_axil_bready && (s_axil_bresp == 2'b11)) ||
+  c_lanes_together :
+  cover property (@(posedge clk) rst_n && read_taken && sat_seen_q);
+  c_write_stall :
+  cover property (@(posedge clk) stall_count == STALL_CYCLES && sat_during_stall);
+  c_read_error :
+  cover property (@(posedge clk) rst_n && read_taken && (m_axi_rresp != 2'b00));
+  c_write_error :
+  cover property (@(posedge clk) rst_n && m_axi_bvalid && m_axi_bready && (m_axi_bresp != 2'b00));
+  c_reg_refused :
+  cover property (@(posedge clk) rst_n && s_axil_bvalid && s_axil_bready && (s_axil_bresp == 2'b10));
+  c_reg_decerr :
+  cover property (@(posedge clk) rst_n && ((s_axil_bvalid && s_axil_bready && (s_axil_bresp == 2'b11)) ||
                                                         (s_axil_rvalid && s_axil_rready && (s_axil_rresp == 2'b11))));
-  c_irq_stream: cover property (@(posedge clk) rst_n && ((irq_stream & ~irq_stream_q) != '0));
-  c_irq_error: cover property (@(posedge clk) rst_n && irq_error && !irq_error_q);
-  c_core_reset_busy: cover property (@(posedge clk) rst_n_q && !rst_n && (reads_open != 0));
-  c_sat_reset_busy: cover property (@(posedge sat_clk) sat_rst_n_q && !sat_rst_n && s_axis_tvalid);
+  c_irq_stream :
+  cover property (@(posedge clk) rst_n && ((irq_stream & ~irq_stream_q) != '0));
+  c_irq_error :
+  cover property (@(posedge clk) rst_n && irq_error && !irq_error_q);
+  c_core_reset_busy :
+  cover property (@(posedge clk) rst_n_q && !rst_n && (reads_open != 0));
+  c_sat_reset_busy :
+  cover property (@(posedge sat_clk) sat_rst_n_q && !sat_rst_n && s_axis_tvalid);
 
 endmodule

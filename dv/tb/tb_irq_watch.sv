@@ -1,10 +1,10 @@
 module tb_irq_watch #(
-  parameter int unsigned STREAMS = 8
+    parameter int unsigned STREAMS = 8
 ) (
-  input logic               clk,
-  input logic               rst_n,
-  input logic [STREAMS-1:0] irq_stream,
-  input logic               irq_error
+    input logic               clk,
+    input logic               rst_n,
+    input logic [STREAMS-1:0] irq_stream,
+    input logic               irq_error
 );
   import tb_pkg::*;
 
@@ -42,7 +42,7 @@ module tb_irq_watch #(
       if (irq_error === 1'b1 && error_prev !== 1'b1) error_rises++;
     end
     stream_prev <= irq_stream;
-    error_prev <= irq_error;
+    error_prev  <= irq_error;
   end
 
   task automatic wait_stream(input int unsigned stream, input int unsigned max_cycles,

@@ -3,42 +3,42 @@
 module tb_perf_monitor
   import mgz_pkg::*;
 #(
-  parameter int unsigned STREAMS = 8
+    parameter int unsigned STREAMS = 8
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // decoder
-  input logic            pool_seq_valid,
-  input logic            seq_pool_ready,
-  input mgz_slot_frame_t pool_seq_frame,
-  input logic            issue_valid,
-  input mgz_issue_t      issue,
-  input logic            squash,
-  input logic            hd_write,
-  input logic [SUBSLOT_W-1:0] hd_subslot,
-  input logic            hazard_stall,
-  input logic            starved,
-  input logic            full_stall,
+    // decoder
+    input logic                            pool_seq_valid,
+    input logic                            seq_pool_ready,
+    input mgz_slot_frame_t                 pool_seq_frame,
+    input logic                            issue_valid,
+    input mgz_issue_t                      issue,
+    input logic                            squash,
+    input logic                            hd_write,
+    input logic            [SUBSLOT_W-1:0] hd_subslot,
+    input logic                            hazard_stall,
+    input logic                            starved,
+    input logic                            full_stall,
 
-  // cell path
-  input logic           cell_valid,
-  input mgz_cell_beat_t cell_beat,
-  input logic           cell_ready,
-  input logic           llr_valid,
-  input mgz_llr_beat_t  llr_beat,
-  input logic           llr_ready,
-  input logic           chunk_valid,
-  input mgz_chunk_t     chunk,
-  input logic           chunk_ready,
+    // cell path
+    input logic           cell_valid,
+    input mgz_cell_beat_t cell_beat,
+    input logic           cell_ready,
+    input logic           llr_valid,
+    input mgz_llr_beat_t  llr_beat,
+    input logic           llr_ready,
+    input logic           chunk_valid,
+    input mgz_chunk_t     chunk,
+    input logic           chunk_ready,
 
-  // slot requests of the cell input
-  input logic            alloc_valid,
-  input mgz_alloc_req_t  alloc_req,
-  input logic            alloc_ready,
-  input logic            alloc_rsp_valid,
-  input mgz_alloc_rsp_t  alloc_rsp,
-  input logic [STREAMS-1:0] stream_room
+    // slot requests of the cell input
+    input logic                         alloc_valid,
+    input mgz_alloc_req_t               alloc_req,
+    input logic                         alloc_ready,
+    input logic                         alloc_rsp_valid,
+    input mgz_alloc_rsp_t               alloc_rsp,
+    input logic           [STREAMS-1:0] stream_room
 );
 
   localparam int unsigned SUBSLOTS = 1 << SUBSLOT_W;
@@ -163,7 +163,7 @@ module tb_perf_monitor
     alloc_lanes.delete();
     memory_grants.delete();
     memory_requests.delete();
-    request_start = -1;
+    request_start  = -1;
     alloc_unpaired = 0;
     for (int unsigned s = 0; s < STREAMS; s++) begin
       room_lost[s] = -1;
@@ -214,7 +214,7 @@ module tb_perf_monitor
         if (frame >= 0) begin
           if (decoded[frame].first_issue < 0) begin
             decoded[frame].first_issue = cycle;
-            decoded[frame].first_log = longint'(issue_log.size()) - 1;
+            decoded[frame].first_log   = longint'(issue_log.size()) - 1;
           end else if (frame != last_issued_frame) begin
             interleaved++;
           end
@@ -244,7 +244,7 @@ module tb_perf_monitor
     foreach (decoded[n]) begin
       decoded[n].last_commit = -1;
       if (decoded[n].committed == 0 || decoded[n].committed > decoded[n].issues) continue;
-      decoded[n].last_commit = issue_log[decoded[n].first_log + decoded[n].committed - 1].cycle;
+      decoded[n].last_commit = issue_log[decoded[n].first_log+decoded[n].committed-1].cycle;
       committed_total += decoded[n].committed;
       if (first_commit < 0 || decoded[n].first_issue < first_commit) begin
         first_commit = decoded[n].first_issue;
@@ -294,7 +294,7 @@ module tb_perf_monitor
           automatic int lane = llr_beat.lane == LANE_SAT ? 1 : 0;
           if (!llr_in_frame[lane]) begin
             llr_in_frame[lane] = 1'b1;
-            llr_current[lane] = 0;
+            llr_current[lane]  = 0;
           end
           llr_current[lane]++;
         end else if (any_llr_frame) begin
@@ -384,7 +384,7 @@ module tb_perf_monitor
         automatic int lane = llr_beat.lane == LANE_SAT ? 1 : 0;
         if (llr_beat.kind == LBEAT_LLRS && !llr_in_frame[lane]) begin
           llr_in_frame[lane] = 1'b1;
-          llr_current[lane] = 0;
+          llr_current[lane]  = 0;
         end
         if ((llr_beat.kind == LBEAT_LLRS && llr_beat.last) ||
             (llr_beat.kind == LBEAT_ABORT && llr_in_frame[lane])) begin
@@ -398,34 +398,34 @@ module tb_perf_monitor
 endmodule
 
 bind mgz_top tb_perf_monitor #(
-  .STREAMS(STREAMS)
+    .STREAMS(STREAMS)
 ) u_perf_monitor (
-  .clk           (clk),
-  .rst_n         (u_seq.rst_n),
-  .pool_seq_valid(u_seq.pool_seq_valid),
-  .seq_pool_ready(u_seq.seq_pool_ready),
-  .pool_seq_frame(u_seq.pool_seq_frame),
-  .issue_valid   (u_seq.seq_ldpc_issue_valid),
-  .issue         (u_seq.seq_ldpc_issue),
-  .squash        (u_seq.seq_ldpc_squash),
-  .hd_write      (u_ldpc.ldpc_pool_hd_valid),
-  .hd_subslot    (u_ldpc.ldpc_pool_hd_subslot),
-  .hazard_stall  (u_seq.u_seq_chk.mon_hazard_stall),
-  .starved       (u_seq.u_seq_chk.mon_starved),
-  .full_stall    (u_seq.u_seq_chk.mon_full_stall),
-  .cell_valid    (u_demap.cellin_demap_valid),
-  .cell_beat     (u_demap.cellin_demap_beat),
-  .cell_ready    (u_demap.demap_cellin_ready),
-  .llr_valid     (u_bitdi.demap_bitdi_valid),
-  .llr_beat      (u_bitdi.demap_bitdi_beat),
-  .llr_ready     (u_bitdi.bitdi_demap_ready),
-  .chunk_valid   (u_bitdi.bitdi_pool_valid),
-  .chunk         (u_bitdi.bitdi_pool_chunk),
-  .chunk_ready   (u_bitdi.pool_bitdi_ready),
-  .alloc_valid   (u_cellin.cellin_pool_alloc_valid),
-  .alloc_req     (u_cellin.cellin_pool_alloc_req),
-  .alloc_ready   (u_cellin.pool_cellin_alloc_ready),
-  .alloc_rsp_valid(u_cellin.pool_cellin_alloc_rsp_valid),
-  .alloc_rsp     (u_cellin.pool_cellin_alloc_rsp),
-  .stream_room   (u_cellin.pool_cellin_stream_room)
+    .clk            (clk),
+    .rst_n          (u_seq.rst_n),
+    .pool_seq_valid (u_seq.pool_seq_valid),
+    .seq_pool_ready (u_seq.seq_pool_ready),
+    .pool_seq_frame (u_seq.pool_seq_frame),
+    .issue_valid    (u_seq.seq_ldpc_issue_valid),
+    .issue          (u_seq.seq_ldpc_issue),
+    .squash         (u_seq.seq_ldpc_squash),
+    .hd_write       (u_ldpc.ldpc_pool_hd_valid),
+    .hd_subslot     (u_ldpc.ldpc_pool_hd_subslot),
+    .hazard_stall   (u_seq.u_seq_chk.mon_hazard_stall),
+    .starved        (u_seq.u_seq_chk.mon_starved),
+    .full_stall     (u_seq.u_seq_chk.mon_full_stall),
+    .cell_valid     (u_demap.cellin_demap_valid),
+    .cell_beat      (u_demap.cellin_demap_beat),
+    .cell_ready     (u_demap.demap_cellin_ready),
+    .llr_valid      (u_bitdi.demap_bitdi_valid),
+    .llr_beat       (u_bitdi.demap_bitdi_beat),
+    .llr_ready      (u_bitdi.bitdi_demap_ready),
+    .chunk_valid    (u_bitdi.bitdi_pool_valid),
+    .chunk          (u_bitdi.bitdi_pool_chunk),
+    .chunk_ready    (u_bitdi.pool_bitdi_ready),
+    .alloc_valid    (u_cellin.cellin_pool_alloc_valid),
+    .alloc_req      (u_cellin.cellin_pool_alloc_req),
+    .alloc_ready    (u_cellin.pool_cellin_alloc_ready),
+    .alloc_rsp_valid(u_cellin.pool_cellin_alloc_rsp_valid),
+    .alloc_rsp      (u_cellin.pool_cellin_alloc_rsp),
+    .stream_room    (u_cellin.pool_cellin_stream_room)
 );

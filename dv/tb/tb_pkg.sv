@@ -102,8 +102,7 @@ package tb_pkg;
     return 'h800 + 64 * slot + 32 * bank + 4 * word;
   endfunction
 
-  function automatic int unsigned table_reg(int unsigned set, int unsigned bank,
-                                            int unsigned word);
+  function automatic int unsigned table_reg(int unsigned set, int unsigned bank, int unsigned word);
     return 'h4000 + 256 * (2 * set + bank) + 4 * word;
   endfunction
 

@@ -1,22 +1,22 @@
 module tb_port_monitor (
-  input logic clk,
-  input logic rst_n,
-  input logic sat_clk,
-  input logic sat_rst_n,
+    input logic clk,
+    input logic rst_n,
+    input logic sat_clk,
+    input logic sat_rst_n,
 
-  input logic s_axil_awready,
-  input logic s_axil_wready,
-  input logic s_axil_bvalid,
-  input logic s_axil_arready,
-  input logic s_axil_rvalid,
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_bvalid,
+    input logic s_axil_arready,
+    input logic s_axil_rvalid,
 
-  input logic m_axi_arvalid,
-  input logic m_axi_rready,
-  input logic m_axi_awvalid,
-  input logic m_axi_wvalid,
-  input logic m_axi_bready,
+    input logic m_axi_arvalid,
+    input logic m_axi_rready,
+    input logic m_axi_awvalid,
+    input logic m_axi_wvalid,
+    input logic m_axi_bready,
 
-  input logic s_axis_tready
+    input logic s_axis_tready
 );
   import tb_pkg::*;
 
@@ -67,8 +67,8 @@ module tb_port_monitor (
     end else if (edges <= 2) begin
       if (core_outputs !== '0) begin
         core_faults++;
-        tb_error($sformatf("core port active in reset (edge %0d after release): 0b%b", edges,
-                           core_outputs));
+        tb_error($sformatf(
+                 "core port active in reset (edge %0d after release): 0b%b", edges, core_outputs));
       end
     end else if ($isunknown(core_outputs)) begin
       core_faults++;
@@ -93,15 +93,16 @@ module tb_port_monitor (
     end else if (edges <= 2) begin
       if (s_axis_tready !== 1'b0) begin
         sat_faults++;
-        tb_error($sformatf("satellite tready 0b%b in reset (edge %0d after release)",
-                           s_axis_tready, edges));
+        tb_error($sformatf(
+                 "satellite tready 0b%b in reset (edge %0d after release)", s_axis_tready, edges));
       end
     end else if (edges >= 4) begin
       if (s_axis_tready !== 1'b1) begin
         sat_ready_drops++;
         if (sat_ready_drops <= 4) begin
-          tb_error($sformatf("satellite tready 0b%b out of reset (edge %0d after release)",
-                             s_axis_tready, edges));
+          tb_error(
+              $sformatf(
+              "satellite tready 0b%b out of reset (edge %0d after release)", s_axis_tready, edges));
         end
       end
     end

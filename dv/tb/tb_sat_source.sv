@@ -1,12 +1,12 @@
 module tb_sat_source #(
-  parameter int unsigned TUSER_W = 11
+    parameter int unsigned TUSER_W = 11
 ) (
-  input logic sat_clk,
+    input logic sat_clk,
 
-  output logic [       31:0] tdata,
-  output logic [TUSER_W-1:0] tuser,
-  output logic               tvalid,
-  input  logic               tready
+    output logic [       31:0] tdata,
+    output logic [TUSER_W-1:0] tuser,
+    output logic               tvalid,
+    input  logic               tready
 );
   import tb_pkg::*;
 
@@ -48,12 +48,11 @@ module tb_sat_source #(
     return user;
   endfunction
 
-  function automatic void push_cell(logic [31:0] data, logic [TUSER_W-1:0] user,
-                                    int unsigned gap);
+  function automatic void push_cell(logic [31:0] data, logic [TUSER_W-1:0] user, int unsigned gap);
     sat_cell_t item;
     item.data = data;
     item.user = user;
-    item.gap = gap;
+    item.gap  = gap;
     cells.push_back(item);
   endfunction
 
@@ -99,20 +98,20 @@ module tb_sat_source #(
       if (tuser[0]) frames_started++;
     end
     if (cells.size() != 0 && gap_left == 0 && !presenting) begin
-      gap_left = cells[0].gap;
+      gap_left   = cells[0].gap;
       presenting = 1'b1;
     end
     if (presenting && gap_left == 0) begin
       automatic sat_cell_t item = cells.pop_front();
-      tdata <= item.data;
-      tuser <= item.user;
+      tdata  <= item.data;
+      tuser  <= item.user;
       tvalid <= 1'b1;
       presenting = 1'b0;
     end else begin
       if (gap_left != 0) gap_left--;
       tvalid <= 1'b0;
-      tdata <= 'x;
-      tuser <= 'x;
+      tdata  <= 'x;
+      tuser  <= 'x;
     end
   end
 

@@ -1,5 +1,5 @@
 module tb_scoreboard #(
-  parameter int unsigned STREAMS = 8
+    parameter int unsigned STREAMS = 8
 );
   import tb_pkg::*;
 
@@ -25,8 +25,14 @@ module tb_scoreboard #(
   int dump_fd = 0;
 
   // status fields of the records taken from the output rings
-  covergroup record_cg with function sample (logic lane_bit, logic short_bit, logic bypass_bit,
-                                             logic [1:0] stop_code, logic [4:0] bch_code, logic [3:0] error_code);
+  covergroup record_cg with function sample (
+      logic lane_bit,
+      logic short_bit,
+      logic bypass_bit,
+      logic [1:0] stop_code,
+      logic [4:0] bch_code,
+      logic [3:0] error_code
+  );
     cp_lane: coverpoint lane_bit {bins memory = {1'b0}; bins satellite = {1'b1};}
     cp_size: coverpoint short_bit {bins normal = {1'b0}; bins short_frame = {1'b1};}
     cp_bypass: coverpoint bypass_bit {bins decoded = {1'b0}; bins bypass = {1'b1};}
@@ -37,8 +43,11 @@ module tb_scoreboard #(
       bins clean = {5'd0}; bins corrected = {[5'd1 : 5'd12]}; bins failed = {[5'd16 : 5'd31]};
     }
     cp_error: coverpoint error_code {
-      bins none = {4'd0}; bins table_error = {4'd1}; bins cell_read = {4'd2};
-      bins cell_count = {4'd3}; bins code_invalid = {4'd4};
+      bins none = {4'd0};
+      bins table_error = {4'd1};
+      bins cell_read = {4'd2};
+      bins cell_count = {4'd3};
+      bins code_invalid = {4'd4};
     }
   endgroup
 
@@ -68,7 +77,9 @@ module tb_scoreboard #(
       tb_error($sformatf("cannot open %s", file_name));
       return;
     end
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       line = "";
       void'($fgets(line, fd));
       if (line.len() < 2 || line.substr(0, 0) == "#") continue;
@@ -90,14 +101,19 @@ module tb_scoreboard #(
     read_words(file_name, words, ok);
     if (!ok) return;
     if (words.size() < 4 || words.size() % 4 != 0) begin
-      tb_error($sformatf("%s: %0d words is not whole beats of a record", file_name,
-                         words.size()));
+      tb_error($sformatf("%s: %0d words is not whole beats of a record", file_name, words.size()));
       ok = 1'b0;
       return;
     end
     if (words[0][15:0] != 16'(index) || words[0][18:16] != 3'(stream)) begin
-      tb_error($sformatf("%s: status names stream %0d index %0d, frame list says %0d %0d",
-                         file_name, words[0][18:16], words[0][15:0], stream, index));
+      tb_error($sformatf(
+               "%s: status names stream %0d index %0d, frame list says %0d %0d",
+               file_name,
+               words[0][18:16],
+               words[0][15:0],
+               stream,
+               index
+               ));
       ok = 1'b0;
       return;
     end
@@ -109,8 +125,8 @@ module tb_scoreboard #(
   function automatic void expect_error(int unsigned stream, int unsigned index, logic [3:0] code);
     word_queue_t want;
     if (!expected.exists(key(stream, index))) begin
-      tb_error($sformatf("stream %0d index %0d: no expected record to turn into an error", stream,
-                         index));
+      tb_error($sformatf(
+               "stream %0d index %0d: no expected record to turn into an error", stream, index));
       return;
     end
     want = expected[key(stream, index)];
@@ -151,8 +167,9 @@ module tb_scoreboard #(
 
   // optional records still due at the end were discarded
   function automatic void close_optional(int unsigned stream);
-    while (expected_order[stream].size() != 0 &&
-           is_optional(stream, expected_order[stream][$])) begin
+    while (expected_order[stream].size() != 0 && is_optional(
+        stream, expected_order[stream][$]
+    )) begin
       void'(expected_order[stream].pop_back());
       optional_skipped[stream]++;
     end
@@ -216,15 +233,20 @@ module tb_scoreboard #(
       return;
     end
     expected_index = expected_order[stream].pop_front();
-    while (index != expected_index && is_optional(stream, expected_index) &&
-           expected_order[stream].size() != 0) begin
+    while (index != expected_index && is_optional(
+        stream, expected_index
+    ) && expected_order[stream].size() != 0) begin
       optional_skipped[stream]++;
       expected_index = expected_order[stream].pop_front();
     end
     if (index != expected_index) begin
       records_failed++;
-      tb_error($sformatf("stream %0d: record index %0d where %0d was due (lost, duplicated or out of order)",
-                         stream, index, expected_index));
+      tb_error($sformatf(
+               "stream %0d: record index %0d where %0d was due (lost, duplicated or out of order)",
+               stream,
+               index,
+               expected_index
+               ));
       return;
     end
     if (!expected.exists(key(stream, index))) begin
@@ -235,27 +257,39 @@ module tb_scoreboard #(
     taken[stream].push_back(index);
     want = expected[key(stream, index)];
     if (seen.size() != want.size()) begin
-      tb_error($sformatf("stream %0d index %0d: %0d words compared, %0d expected", stream, index,
-                         seen.size(), want.size()));
+      tb_error($sformatf(
+               "stream %0d index %0d: %0d words compared, %0d expected",
+               stream,
+               index,
+               seen.size(),
+               want.size()
+               ));
       mismatches++;
     end
     for (int unsigned n = 0; n < want.size() && n < seen.size(); n++) begin
       if (seen[n] !== want[n]) begin
         mismatches++;
         if (mismatches <= 6) begin
-          tb_error($sformatf("stream %0d index %0d word %0d (%s): 0x%08h, expected 0x%08h",
-                             stream, index, n, n < 4 ? "status" : "payload", seen[n], want[n]));
+          tb_error($sformatf(
+                   "stream %0d index %0d word %0d (%s): 0x%08h, expected 0x%08h",
+                   stream,
+                   index,
+                   n,
+                   n < 4 ? "status" : "payload",
+                   seen[n],
+                   want[n]
+                   ));
         end
       end
     end
     if (mismatches > 6) begin
-      tb_error($sformatf("stream %0d index %0d: %0d words differ in all", stream, index,
-                         mismatches));
+      tb_error($sformatf("stream %0d index %0d: %0d words differ in all", stream, index, mismatches
+               ));
     end
     if (beyond) begin
       mismatches++;
-      tb_error($sformatf("stream %0d index %0d: beats past the payload were written", stream,
-                         index));
+      tb_error($sformatf("stream %0d index %0d: beats past the payload were written", stream, index
+               ));
     end
     if (mismatches != 0) records_failed++;
   endfunction

@@ -27,7 +27,7 @@ module mgz_bch_chien
     gf_t column;
     // columns past the field width stay zero
     columns = '{default: '0};
-    base  = gf_alpha_pow(-longint'(offset), M, POLY);
+    base = gf_alpha_pow(-longint'(offset), M, POLY);
     power = gf_t'(1);
     for (int unsigned k = 1; k <= BCH_T_MAX; k++) begin
       power  = gf_mul(power, base, M, POLY);

@@ -99,7 +99,7 @@ module mgz_bch_chk
       port_held_q <= bch_pool_hd_rd_valid && !pool_bch_hd_rd_ready;
       if (contended_accept) begin
         contended_seen_q <= 1'b1;
-        contended_cor_q <= arb_cor_grant_s0;
+        contended_cor_q  <= arb_cor_grant_s0;
       end
     end
   end

@@ -93,8 +93,10 @@ module mgz_bitdi_chk
   always_comb begin
     store_left = '0;
     for (int e = 0; e < STORE_ENTRIES; e++) begin
-      if (end_ok[0] && store_valid_0[e] && store_subslot_0[e] == end_subslot_0) store_left[0] = 1'b1;
-      if (end_ok[1] && store_valid_1[e] && store_subslot_1[e] == end_subslot_1) store_left[1] = 1'b1;
+      if (end_ok[0] && store_valid_0[e] && store_subslot_0[e] == end_subslot_0)
+        store_left[0] = 1'b1;
+      if (end_ok[1] && store_valid_1[e] && store_subslot_1[e] == end_subslot_1)
+        store_left[1] = 1'b1;
     end
   end
 

@@ -552,17 +552,17 @@ module mgz_bitdi_colrow
   mgz_bitdi_merge #(
       .STORE_ENTRIES(STORE_ENTRIES)
   ) u_merge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .frame_abort(frame_abort),
-      .piece_valid(pick_valid),
-      .piece      (pick),
-      .hold       (merge_hold),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_abort    (frame_abort),
+      .piece_valid    (pick_valid),
+      .piece          (pick),
+      .hold           (merge_hold),
       .closing_subslot(closing_subslot),
-      .holds_closing(merge_holds_closing),
-      .chunk_valid(chunk_valid),
-      .chunk      (chunk),
-      .chunk_grant(chunk_grant)
+      .holds_closing  (merge_holds_closing),
+      .chunk_valid    (chunk_valid),
+      .chunk          (chunk),
+      .chunk_grant    (chunk_grant)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -164,10 +164,10 @@ module mgz_bitdi_geometry
   assign second_roles = role1_q;
   assign divide_pending = divide_busy_q || divide_settle_q != '0;
   assign second_stream = second_stream_q;
-  assign second_band   = second_band_q;
-  assign second_lane   = second_lane_q;
-  assign second_group  = second_group_q;
-  assign second_start  = second_start_q;
+  assign second_band = second_band_q;
+  assign second_lane = second_lane_q;
+  assign second_group = second_group_q;
+  assign second_start = second_start_q;
 
   // the geometry must give one or two cells a row, whole rows, and a demux
   // table that reaches every column

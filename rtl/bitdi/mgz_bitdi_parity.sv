@@ -220,7 +220,7 @@ module mgz_bitdi_parity
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       guard_band[s] = (fill_busy_q && fill_source_q == 2'(s)) ? fill_band_q : source_q[s].band;
-      next_band[s] = current[s].band;
+      next_band[s]  = current[s].band;
       if (GROUP_W'(current[s].group) == parity_groups - 1'b1
           && current[s].lane == LANE_INDEX_W'(CHUNK_LANES - 1)) begin
         next_band[s] = current[s].band + 1'b1;
@@ -311,11 +311,11 @@ module mgz_bitdi_parity
       flush_q <= frame_closed && frame_q.shared && !frame_drop;
       for (int s = 0; s < STREAMS; s++) begin
         stream_write_q[s].valid <= stream_fire[s] && !frame_start && !frame_drop;
-        stream_write_q[s].llr <= stream_llr[LLR_W*s+:LLR_W];
+        stream_write_q[s].llr   <= stream_llr[LLR_W*s+:LLR_W];
         stream_write_q[s].group <= GROUP_W'(current[s].group);
-        stream_write_q[s].lane <= current[s].lane;
-        stream_write_q[s].band <= current[s].band;
-        stream_write_q[s].held <= to_held[s];
+        stream_write_q[s].lane  <= current[s].lane;
+        stream_write_q[s].band  <= current[s].band;
+        stream_write_q[s].held  <= to_held[s];
       end
     end
   end
@@ -506,12 +506,12 @@ module mgz_bitdi_parity
       capture_q <= fill_busy_q;
       capture_last_q <= fill_busy_q && fill_pair_q == PAIR_W'(PAIRS - 1);
       if (fill_start) begin
-        fill_busy_q <= 1'b1;
+        fill_busy_q   <= 1'b1;
         fill_source_q <= fill_pick;
-        fill_band_q <= source_q[fill_pick].band;
-        fill_block_q <= source_q[fill_pick].block;
-        fill_held_q <= fill_pick == 2'(HELD);
-        fill_pair_q <= '0;
+        fill_band_q   <= source_q[fill_pick].band;
+        fill_block_q  <= source_q[fill_pick].block;
+        fill_held_q   <= fill_pick == 2'(HELD);
+        fill_pair_q   <= '0;
       end else if (fill_busy_q) begin
         if (fill_pair_q == PAIR_W'(PAIRS - 1)) begin
           fill_busy_q <= 1'b0;
@@ -526,9 +526,9 @@ module mgz_bitdi_parity
   always_ff @(posedge clk) begin
     if (fill_busy_q) begin
       capture_source_q <= fill_source_q;
-      capture_half_q <= fill_half_q;
-      capture_pair_q <= fill_pair_q;
-      capture_block_q <= fill_block_q;
+      capture_half_q   <= fill_half_q;
+      capture_pair_q   <= fill_pair_q;
+      capture_block_q  <= fill_block_q;
     end
     if (fill_start) begin
       half_band_q[fill_half_q]  <= source_q[fill_pick].band;

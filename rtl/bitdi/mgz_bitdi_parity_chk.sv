@@ -51,9 +51,9 @@ module mgz_bitdi_parity_chk
 endmodule
 
 bind mgz_bitdi_parity mgz_bitdi_parity_chk u_parity_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ring_write  ({
+    .clk(clk),
+    .rst_n(rst_n),
+    .ring_write({
       u_second.land[1].valid && !u_second.land[1].held
           || u_second.land[0].valid && !u_second.land[0].held,
       u_first.land[1].valid && !u_first.land[1].held
@@ -61,19 +61,19 @@ bind mgz_bitdi_parity mgz_bitdi_parity_chk u_parity_chk (
     }),
     .write_band_0(u_first.land[1].valid ? u_first.land[1].band : u_first.land[0].band),
     .write_band_1(u_second.land[1].valid ? u_second.land[1].band : u_second.land[0].band),
-    .reading     ({
+    .reading({
       source_q[1].active && !source_q[1].all_written, source_q[0].active && !source_q[0].all_written
     }),
     .guard_band_0(guard_band[0]),
     .guard_band_1(guard_band[1]),
-    .half_full   (half_full_q),
+    .half_full(half_full_q),
     .capture_last(capture_last_q),
     .capture_half(capture_half_q),
-    .fill_start  (fill_start),
-    .fill_half   (fill_half_q),
-    .chunk_valid (chunk_valid),
-    .chunk_band  (chunk.chunk),
+    .fill_start(fill_start),
+    .fill_half(fill_half_q),
+    .chunk_valid(chunk_valid),
+    .chunk_band(chunk.chunk),
     .frame_closed(frame_closed),
-    .behind      (behind_q),
+    .behind(behind_q),
     .streams_started({writer_q[1].started, writer_q[0].started})
 );

@@ -136,27 +136,27 @@ module mgz_bitdi_rows
         if (flush && stage_q.valid) begin
           write_q[0].valid <= 1'b1;
           write_q[0].defer <= 1'b0;
-          write_q[0].lane <= stage_q.lane;
-          write_q[0].band <= stage_q.band;
-          write_q[0].word <= stage_q.word;
-          write_q[0].held <= stage_q.held;
+          write_q[0].lane  <= stage_q.lane;
+          write_q[0].band  <= stage_q.band;
+          write_q[0].word  <= stage_q.word;
+          write_q[0].held  <= stage_q.held;
         end
       end else if (in_valid) begin
         if (complete_first) begin
           write_q[0].valid <= 1'b1;
           write_q[0].defer <= behind;
-          write_q[0].lane <= in_lane;
-          write_q[0].band <= in_band;
-          write_q[0].word <= word;
-          write_q[0].held <= in_held;
+          write_q[0].lane  <= in_lane;
+          write_q[0].band  <= in_band;
+          write_q[0].word  <= word;
+          write_q[0].held  <= in_held;
         end
         if (complete_second) begin
           write_q[1].valid <= 1'b1;
           write_q[1].defer <= behind;
-          write_q[1].lane <= in_lane;
-          write_q[1].band <= in_band;
-          write_q[1].word <= word + 1'b1;
-          write_q[1].held <= in_held;
+          write_q[1].lane  <= in_lane;
+          write_q[1].band  <= in_band;
+          write_q[1].word  <= word + 1'b1;
+          write_q[1].held  <= in_held;
         end
         if (lane_end) begin
           stage_q.valid <= in_count != part_a;
@@ -320,8 +320,10 @@ module mgz_bitdi_rows
     land[1] = write_q[1];
     land_data[0] = write_data_q[0];
     land_data[1] = write_data_q[1];
-    land_addr[0] = word_address(write_q[0].lane, write_q[0].band[0], write_q[0].word[3:1], write_q[0].held);
-    land_addr[1] = word_address(write_q[1].lane, write_q[1].band[0], write_q[1].word[3:1], write_q[1].held);
+    land_addr[0] =
+        word_address(write_q[0].lane, write_q[0].band[0], write_q[0].word[3:1], write_q[0].held);
+    land_addr[1] =
+        word_address(write_q[1].lane, write_q[1].band[0], write_q[1].word[3:1], write_q[1].held);
     land[0].valid = write_q[0].valid && direct;
     land[1].valid = write_q[1].valid && direct;
     if (wait_pop) begin
@@ -331,7 +333,8 @@ module mgz_bitdi_rows
       land[0].word = wait_head.word;
       land[0].held = wait_head.held;
       land_data[0] = wait_head.data;
-      land_addr[0] = word_address(wait_head.lane, wait_head.band[0], wait_head.word[3:1], wait_head.held);
+      land_addr[0] =
+          word_address(wait_head.lane, wait_head.band[0], wait_head.word[3:1], wait_head.held);
     end
   end
 
@@ -412,9 +415,8 @@ module mgz_bitdi_rows
     return odd_band ? base + ADDR_W'(SLOT_WORDS) : base;
   endfunction
 
-  function automatic logic [POSITION_W-1:0] word_position(logic [LANE_INDEX_W-1:0] lane,
-                                                         logic [CHUNK_W-1:0] band,
-                                                         logic [3:0] word_index);
+  function automatic logic [POSITION_W-1:0] word_position(
+      logic [LANE_INDEX_W-1:0] lane, logic [CHUNK_W-1:0] band, logic [3:0] word_index);
     return POSITION_W'(band) * POSITION_W'(CHUNK_LANES * WORD_LLRS)
         + POSITION_W'(lane) * POSITION_W'(WORD_LLRS) + POSITION_W'(word_index);
   endfunction

@@ -55,7 +55,9 @@ module mgz_bitdi_rows_chk
   else $error("a draining frame's word queued behind the next frame's");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    wait_deferred <= wait_count && (behind || wait_deferred == '0 || $past(behind)))
+    wait_deferred <= wait_count && (behind || wait_deferred == '0 || $past(
+      behind
+  )))
   else $error("parity word wait queue deferred count out of step");
 
 endmodule

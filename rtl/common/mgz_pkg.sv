@@ -216,9 +216,9 @@ package mgz_pkg;
   // [3:0]: ERR_NONE drops the frame and frees its slot, any other code ends
   // the frame with that error and a record
   typedef enum logic [1:0] {
-    BEAT_HDR = 2'd0,
-    BEAT_TBL = 2'd1,
-    BEAT_CELL = 2'd2,
+    BEAT_HDR   = 2'd0,
+    BEAT_TBL   = 2'd1,
+    BEAT_CELL  = 2'd2,
     BEAT_ABORT = 2'd3
   } mgz_beat_e;
 
@@ -270,9 +270,7 @@ package mgz_pkg;
   } mgz_chunk_t;
 
   // cellin to pool slot request and its answer
-  typedef struct packed {
-    mgz_frame_t frame;
-  } mgz_alloc_req_t;
+  typedef struct packed {mgz_frame_t frame;} mgz_alloc_req_t;
 
   typedef struct packed {
     logic granted;
@@ -351,9 +349,9 @@ package mgz_pkg;
   // demap to bitdi beats (payload is BEAT_PAYLOAD_W bits for HDR and TBL,
   // MAX_BITS_PER_CELL LLRs for LLRS, cell bit k in bits [6k+5:6k])
   typedef enum logic [1:0] {
-    LBEAT_HDR = 2'd0,
-    LBEAT_TBL = 2'd1,
-    LBEAT_LLRS = 2'd2,
+    LBEAT_HDR   = 2'd0,
+    LBEAT_TBL   = 2'd1,
+    LBEAT_LLRS  = 2'd2,
     LBEAT_ABORT = 2'd3
   } mgz_lbeat_e;
 

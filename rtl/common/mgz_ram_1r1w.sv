@@ -152,7 +152,8 @@ module mgz_ram_1r1w
                 .wmask_in ('1)
             );
           end
-          default: begin : g_64x64
+          default:
+          begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk),
                 .ren_in   (row_read),

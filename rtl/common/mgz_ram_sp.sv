@@ -70,7 +70,7 @@ module mgz_ram_sp
 
       assign macro_rdata = row_rdata[read_row_q][WIDTH-1:0];
     end else begin : g_one_row
-      assign access_row = '0;
+      assign access_row  = '0;
       assign macro_rdata = row_rdata[0][WIDTH-1:0];
     end
 

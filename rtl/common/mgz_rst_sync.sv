@@ -1,7 +1,7 @@
 module mgz_rst_sync (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_n_out
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_n_out
 );
 
   logic meta_q;

@@ -1,11 +1,11 @@
 module mgz_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter logic [WIDTH-1:0] RESET_VALUE = '0
+    parameter int unsigned WIDTH = 1,
+    parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [WIDTH-1:0] async_in,
-  output logic [WIDTH-1:0] sync_out
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] async_in,
+    output logic [WIDTH-1:0] sync_out
 );
 
   logic [WIDTH-1:0] meta_q;

@@ -1,21 +1,21 @@
 module mgz_ldpc
   import mgz_pkg::*;
 #(
-  parameter int unsigned LANES = 360
+    parameter int unsigned LANES = 360
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  input  logic                                 seq_ldpc_issue_valid,
-  input  mgz_issue_t                           seq_ldpc_issue,
-  input  logic                                 seq_ldpc_squash,
-  input  logic           [CIRC_SIZE*LLR_W-1:0] pool_ldpc_ft_data,
-  output logic                                 ldpc_seq_wb_valid,
-  output mgz_writeback_t                       ldpc_seq_wb,
-  output logic                                 ldpc_pool_hd_valid,
-  output logic           [      SUBSLOT_W-1:0] ldpc_pool_hd_subslot,
-  output logic           [        GROUP_W-1:0] ldpc_pool_hd_group,
-  output logic           [       HD_WORDS-1:0] ldpc_pool_hd_mask,
-  output logic           [      CIRC_SIZE-1:0] ldpc_pool_hd_data
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 seq_ldpc_issue_valid,
+    input  mgz_issue_t                           seq_ldpc_issue,
+    input  logic                                 seq_ldpc_squash,
+    input  logic           [CIRC_SIZE*LLR_W-1:0] pool_ldpc_ft_data,
+    output logic                                 ldpc_seq_wb_valid,
+    output mgz_writeback_t                       ldpc_seq_wb,
+    output logic                                 ldpc_pool_hd_valid,
+    output logic           [      SUBSLOT_W-1:0] ldpc_pool_hd_subslot,
+    output logic           [        GROUP_W-1:0] ldpc_pool_hd_group,
+    output logic           [       HD_WORDS-1:0] ldpc_pool_hd_mask,
+    output logic           [      CIRC_SIZE-1:0] ldpc_pool_hd_data
 );
 
   localparam int unsigned WORDS = CIRC_SIZE / LANES;
@@ -81,14 +81,14 @@ module mgz_ldpc
   logic [ROT_W-1:0] issue_amount;
 
   mgz_ldpc_issue_decode #(
-    .LANES  (LANES),
-    .WORDS  (WORDS),
-    .SHIFT_W(SHIFT_W)
+      .LANES  (LANES),
+      .WORDS  (WORDS),
+      .SHIFT_W(SHIFT_W)
   ) u_issue_decode (
-    .quarter(seq_ldpc_issue.quarter),
-    .shift  (seq_ldpc_issue.shift),
-    .word   (issue_word),
-    .amount (issue_amount)
+      .quarter(seq_ldpc_issue.quarter),
+      .shift  (seq_ldpc_issue.shift),
+      .word   (issue_word),
+      .amount (issue_amount)
   );
 
   always_comb begin
@@ -167,16 +167,16 @@ module mgz_ldpc
   assign app_rd_addr = app_address(fwd_ctrl_q[1].group, fwd_ctrl_q[1].word);
 
   mgz_ram_1r1w #(
-    .DEPTH(APP_DEPTH),
-    .WIDTH(LANES * APP_W)
+      .DEPTH(APP_DEPTH),
+      .WIDTH(LANES * APP_W)
   ) u_app_ram (
-    .clk    (clk),
-    .wr_en  (app_wr_en),
-    .wr_addr(app_wr_addr),
-    .wr_data(app_wr_data),
-    .rd_en  (app_rd_en),
-    .rd_addr(app_rd_addr),
-    .rd_data(app_rd_data)
+      .clk    (clk),
+      .wr_en  (app_wr_en),
+      .wr_addr(app_wr_addr),
+      .wr_data(app_wr_data),
+      .rd_en  (app_rd_en),
+      .rd_addr(app_rd_addr),
+      .rd_data(app_rd_data)
   );
 
   // source select, stage 2; the pool returns the whole group and the word
@@ -198,18 +198,18 @@ module mgz_ldpc
   logic shuffle_valid_unused;
 
   mgz_ldpc_rotate #(
-    .LANES (LANES),
-    .WIDTH (APP_W),
-    .STAGES(3)
+      .LANES (LANES),
+      .WIDTH (APP_W),
+      .STAGES(3)
   ) u_shuffle (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (squash),
-    .in_valid (fwd_valid_q[2]),
-    .in_amount(fwd_ctrl_q[2].amount),
-    .in_data  (source_f2),
-    .out_valid(shuffle_valid_unused),
-    .out_data (shuffled_f5)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (squash),
+      .in_valid (fwd_valid_q[2]),
+      .in_amount(fwd_ctrl_q[2].amount),
+      .in_data  (source_f2),
+      .out_valid(shuffle_valid_unused),
+      .out_data (shuffled_f5)
   );
 
   // check-message and edge-sign reads, stage 3; the old message is formed
@@ -252,29 +252,29 @@ module mgz_ldpc
   assign sign_rd_addr = sign_address(fwd_ctrl_q[3].circ, fwd_ctrl_q[3].quarter);
 
   mgz_ram_1r1w #(
-    .DEPTH(MSG_DEPTH),
-    .WIDTH(MSG_ROW_W)
+      .DEPTH(MSG_DEPTH),
+      .WIDTH(MSG_ROW_W)
   ) u_msg_ram (
-    .clk    (clk),
-    .wr_en  (msg_wr_en),
-    .wr_addr(msg_wr_addr),
-    .wr_data(msg_wr_data),
-    .rd_en  (msg_rd_en),
-    .rd_addr(msg_rd_addr),
-    .rd_data(msg_rd_data)
+      .clk    (clk),
+      .wr_en  (msg_wr_en),
+      .wr_addr(msg_wr_addr),
+      .wr_data(msg_wr_data),
+      .rd_en  (msg_rd_en),
+      .rd_addr(msg_rd_addr),
+      .rd_data(msg_rd_data)
   );
 
   mgz_ram_1r1w #(
-    .DEPTH(SIGN_DEPTH),
-    .WIDTH(LANES)
+      .DEPTH(SIGN_DEPTH),
+      .WIDTH(LANES)
   ) u_sign_ram (
-    .clk    (clk),
-    .wr_en  (sign_wr_en),
-    .wr_addr(sign_wr_addr),
-    .wr_data(sign_wr_data),
-    .rd_en  (sign_rd_en),
-    .rd_addr(sign_rd_addr),
-    .rd_data(sign_rd_data)
+      .clk    (clk),
+      .wr_en  (sign_wr_en),
+      .wr_addr(sign_wr_addr),
+      .wr_data(sign_wr_data),
+      .rd_en  (sign_rd_en),
+      .rd_addr(sign_rd_addr),
+      .rd_data(sign_rd_data)
   );
 
   // old message, stage 4
@@ -290,13 +290,13 @@ module mgz_ldpc
   end
 
   mgz_ldpc_min_gen #(
-    .LANES(LANES)
+      .LANES(LANES)
   ) u_min_gen_old (
-    .row_msg      (msg_rd_data),
-    .edge_position(fwd_ctrl_q[4].position),
-    .edge_sign    (sign_rd_data),
-    .edge_zero    (old_zero),
-    .edge_msg     (old_msg)
+      .row_msg      (msg_rd_data),
+      .edge_position(fwd_ctrl_q[4].position),
+      .edge_sign    (sign_rd_data),
+      .edge_zero    (old_zero),
+      .edge_msg     (old_msg)
   );
 
   // the correction of every magnitude is tabled here once for all lanes, so
@@ -312,12 +312,12 @@ module mgz_ldpc
   end
 
   mgz_ldpc_correct #(
-    .LANES(MAGNITUDES)
+      .LANES(MAGNITUDES)
   ) u_correct (
-    .ms_mode  (fwd_mode_q[4]),
-    .ms_param (fwd_param_q[4]),
-    .magnitude(magnitude_all),
-    .corrected(correction)
+      .ms_mode  (fwd_mode_q[4]),
+      .ms_param (fwd_param_q[4]),
+      .magnitude(magnitude_all),
+      .corrected(correction)
   );
 
   always_ff @(posedge clk) begin
@@ -388,24 +388,24 @@ module mgz_ldpc
   logic cnu_result_held;
 
   mgz_ldpc_cnu #(
-    .LANES(LANES),
-    .WORDS(WORDS)
+      .LANES(LANES),
+      .WORDS(WORDS)
   ) u_cnu (
-    .clk          (clk),
-    .edge_valid   (fwd_valid_q[6] & ~squash),
-    .edge_word    (fwd_ctrl_q[6].quarter),
-    .edge_first   (fwd_first_q[6]),
-    .edge_last    (fwd_ctrl_q[6].layer_last),
-    .edge_position(fwd_ctrl_q[6].position),
-    .edge_mag     (mag_f6),
-    .edge_sign    (sign_f6),
-    .edge_hard    (hard_f6),
-    .edge_present (present_f6),
-    .ms_mode      (fwd_mode_q[6]),
-    .ms_param     (fwd_param_q[6]),
-    .result_valid (cnu_result_valid),
-    .result_msg   (cnu_result_msg),
-    .result_held  (cnu_result_held)
+      .clk          (clk),
+      .edge_valid   (fwd_valid_q[6] & ~squash),
+      .edge_word    (fwd_ctrl_q[6].quarter),
+      .edge_first   (fwd_first_q[6]),
+      .edge_last    (fwd_ctrl_q[6].layer_last),
+      .edge_position(fwd_ctrl_q[6].position),
+      .edge_mag     (mag_f6),
+      .edge_sign    (sign_f6),
+      .edge_hard    (hard_f6),
+      .edge_present (present_f6),
+      .ms_mode      (fwd_mode_q[6]),
+      .ms_param     (fwd_param_q[6]),
+      .result_valid (cnu_result_valid),
+      .result_msg   (cnu_result_msg),
+      .result_held  (cnu_result_held)
   );
 
   assign sign_wr_en   = fwd_valid_q[6] & ~squash & ~fwd_ctrl_q[6].copy;
@@ -457,29 +457,29 @@ module mgz_ldpc
   assign wb_layer_pop = wb_fire & qf_end_q[qf_rd_ptr_q];
 
   mgz_ram_1r1w #(
-    .DEPTH(QF_DEPTH),
-    .WIDTH(QF_WIDTH)
+      .DEPTH(QF_DEPTH),
+      .WIDTH(QF_WIDTH)
   ) u_q_fifo (
-    .clk    (clk),
-    .wr_en  (qf_wr_en),
-    .wr_addr(qf_wr_ptr_q),
-    .wr_data({fwd_ctrl_q[6], qlane_f6}),
-    .rd_en  (wb_fire),
-    .rd_addr(qf_rd_ptr_q),
-    .rd_data(qf_rd_data)
+      .clk    (clk),
+      .wr_en  (qf_wr_en),
+      .wr_addr(qf_wr_ptr_q),
+      .wr_data({fwd_ctrl_q[6], qlane_f6}),
+      .rd_en  (wb_fire),
+      .rd_addr(qf_rd_ptr_q),
+      .rd_data(qf_rd_data)
   );
 
   mgz_ram_1r1w #(
-    .DEPTH(LQ_DEPTH * WORDS),
-    .WIDTH(MSG_ROW_W + 1)
+      .DEPTH(LQ_DEPTH * WORDS),
+      .WIDTH(MSG_ROW_W + 1)
   ) u_layer_queue (
-    .clk    (clk),
-    .wr_en  (lq_wr_en),
-    .wr_addr(lq_wr_addr),
-    .wr_data({cnu_result_held, cnu_result_msg}),
-    .rd_en  (wb_fire),
-    .rd_addr(lq_rd_addr),
-    .rd_data(lq_rd_data)
+      .clk    (clk),
+      .wr_en  (lq_wr_en),
+      .wr_addr(lq_wr_addr),
+      .wr_data({cnu_result_held, cnu_result_msg}),
+      .rd_en  (wb_fire),
+      .rd_addr(lq_rd_addr),
+      .rd_data(lq_rd_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -559,13 +559,13 @@ module mgz_ldpc
   end
 
   mgz_ldpc_min_gen #(
-    .LANES(LANES)
+      .LANES(LANES)
   ) u_min_gen_new (
-    .row_msg      (wb1_msg),
-    .edge_position(wb1_ctrl.position),
-    .edge_sign    (new_sign),
-    .edge_zero    (new_zero),
-    .edge_msg     (new_msg)
+      .row_msg      (wb1_msg),
+      .edge_position(wb1_ctrl.position),
+      .edge_sign    (new_sign),
+      .edge_zero    (new_zero),
+      .edge_msg     (new_msg)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_update
@@ -620,18 +620,18 @@ module mgz_ldpc
   logic reshuffle_valid_unused;
 
   mgz_ldpc_rotate #(
-    .LANES (LANES),
-    .WIDTH (QLANE_W),
-    .STAGES(3)
+      .LANES (LANES),
+      .WIDTH (QLANE_W),
+      .STAGES(3)
   ) u_reshuffle (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (squash),
-    .in_valid (wb_valid_q[2]),
-    .in_amount(wb2_amount_q),
-    .in_data  (wb2_data_q),
-    .out_valid(reshuffle_valid_unused),
-    .out_data (wb5_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (squash),
+      .in_valid (wb_valid_q[2]),
+      .in_amount(wb2_amount_q),
+      .in_data  (wb2_data_q),
+      .out_valid(reshuffle_valid_unused),
+      .out_data (wb5_data)
   );
 
   // repeat accumulation, app write, convergence and hard decisions,
@@ -650,34 +650,34 @@ module mgz_ldpc
   assign squash   = seq_ldpc_squash;
 
   mgz_ldpc_commit #(
-    .LANES(LANES),
-    .WORDS(WORDS)
+      .LANES(LANES),
+      .WORDS(WORDS)
   ) u_commit (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .squash              (squash),
-    .stage_valid         (wb_valid_q[5]),
-    .stage_subslot       (wb5_ctrl.subslot),
-    .stage_group         (wb5_ctrl.group),
-    .stage_word          (wb5_ctrl.word),
-    .stage_quarter       (wb5_ctrl.quarter),
-    .stage_layer_last    (wb5_ctrl.layer_last),
-    .stage_iter_last     (wb5_ctrl.iter_last),
-    .stage_run_last      (wb5_ctrl.run_last),
-    .stage_repeat        (wb5_ctrl.repeat_group),
-    .stage_held          (wb_held_q[5]),
-    .stage_data          (wb5_data),
-    .commit_valid        (commit_valid),
-    .commit_group        (commit_group),
-    .commit_word         (commit_word),
-    .commit_data         (commit_data),
-    .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
-    .ldpc_seq_wb         (ldpc_seq_wb),
-    .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
-    .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
-    .ldpc_pool_hd_group  (ldpc_pool_hd_group),
-    .ldpc_pool_hd_mask   (ldpc_pool_hd_mask),
-    .ldpc_pool_hd_data   (ldpc_pool_hd_data)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .squash              (squash),
+      .stage_valid         (wb_valid_q[5]),
+      .stage_subslot       (wb5_ctrl.subslot),
+      .stage_group         (wb5_ctrl.group),
+      .stage_word          (wb5_ctrl.word),
+      .stage_quarter       (wb5_ctrl.quarter),
+      .stage_layer_last    (wb5_ctrl.layer_last),
+      .stage_iter_last     (wb5_ctrl.iter_last),
+      .stage_run_last      (wb5_ctrl.run_last),
+      .stage_repeat        (wb5_ctrl.repeat_group),
+      .stage_held          (wb_held_q[5]),
+      .stage_data          (wb5_data),
+      .commit_valid        (commit_valid),
+      .commit_group        (commit_group),
+      .commit_word         (commit_word),
+      .commit_data         (commit_data),
+      .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
+      .ldpc_seq_wb         (ldpc_seq_wb),
+      .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
+      .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
+      .ldpc_pool_hd_group  (ldpc_pool_hd_group),
+      .ldpc_pool_hd_mask   (ldpc_pool_hd_mask),
+      .ldpc_pool_hd_data   (ldpc_pool_hd_data)
   );
 
   assign app_wr_en   = commit_valid;

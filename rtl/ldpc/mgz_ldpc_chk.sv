@@ -5,28 +5,28 @@
 module mgz_ldpc_chk
   import mgz_pkg::*;
 #(
-  parameter int unsigned LANES = 360,
-  parameter int unsigned QF_DEPTH = 64,
-  parameter int unsigned LQ_DEPTH = 16
+    parameter int unsigned LANES = 360,
+    parameter int unsigned QF_DEPTH = 64,
+    parameter int unsigned LQ_DEPTH = 16
 ) (
-  input logic                            clk,
-  input logic                            rst_n,
-  input logic                            seq_ldpc_issue_valid,
-  input mgz_issue_t                      seq_ldpc_issue,
-  input logic       [               1:0] issue_word,
-  input logic       [ $clog2(LANES)-1:0] issue_amount,
-  input logic                            seq_ldpc_squash,
-  input logic                            app_wr_en,
-  input logic       [       GROUP_W-1:0] app_wr_group,
-  input logic       [$clog2(QF_DEPTH):0] qf_count,
-  input logic       [$clog2(LQ_DEPTH):0] lq_count,
-  input logic                            qf_wr_en,
-  input logic                            wb_fire,
-  input logic                            ldpc_seq_wb_valid,
-  input mgz_writeback_t                  ldpc_seq_wb,
-  input logic                            ldpc_pool_hd_valid,
-  input logic       [     SUBSLOT_W-1:0] ldpc_pool_hd_subslot,
-  input logic       [     CIRC_SIZE-1:0] ldpc_pool_hd_data
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                seq_ldpc_issue_valid,
+    input mgz_issue_t                          seq_ldpc_issue,
+    input logic           [               1:0] issue_word,
+    input logic           [ $clog2(LANES)-1:0] issue_amount,
+    input logic                                seq_ldpc_squash,
+    input logic                                app_wr_en,
+    input logic           [       GROUP_W-1:0] app_wr_group,
+    input logic           [$clog2(QF_DEPTH):0] qf_count,
+    input logic           [$clog2(LQ_DEPTH):0] lq_count,
+    input logic                                qf_wr_en,
+    input logic                                wb_fire,
+    input logic                                ldpc_seq_wb_valid,
+    input mgz_writeback_t                      ldpc_seq_wb,
+    input logic                                ldpc_pool_hd_valid,
+    input logic           [     SUBSLOT_W-1:0] ldpc_pool_hd_subslot,
+    input logic           [     CIRC_SIZE-1:0] ldpc_pool_hd_data
 );
 
   localparam int unsigned WORDS = CIRC_SIZE / LANES;
@@ -197,8 +197,7 @@ module mgz_ldpc_chk
       app_live_ok <= 1'b1;
       hd_live_ok  <= 1'b1;
       if (landed_valid) begin
-        if (app_closed[landed.subslot] ||
-            (iter_converged && (landed.subslot == end_subslot))) begin
+        if (app_closed[landed.subslot] || (iter_converged && (landed.subslot == end_subslot))) begin
           app_live_ok <= 1'b0;
         end
         if (landed.iter_last) begin
@@ -300,26 +299,26 @@ module mgz_ldpc_chk
 endmodule
 
 bind mgz_ldpc mgz_ldpc_chk #(
-  .LANES   (LANES),
-  .QF_DEPTH(QF_DEPTH),
-  .LQ_DEPTH(LQ_DEPTH)
+    .LANES   (LANES),
+    .QF_DEPTH(QF_DEPTH),
+    .LQ_DEPTH(LQ_DEPTH)
 ) u_ldpc_chk (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .seq_ldpc_issue_valid(seq_ldpc_issue_valid),
-  .seq_ldpc_issue      (seq_ldpc_issue),
-  .issue_word          (2'(issue_word)),
-  .issue_amount        (issue_amount),
-  .seq_ldpc_squash     (seq_ldpc_squash),
-  .app_wr_en           (app_wr_en),
-  .app_wr_group        (commit_group),
-  .qf_count            (qf_count_q),
-  .lq_count            (lq_count_q),
-  .qf_wr_en            (qf_wr_en),
-  .wb_fire             (wb_fire),
-  .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
-  .ldpc_seq_wb         (ldpc_seq_wb),
-  .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
-  .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
-  .ldpc_pool_hd_data   (ldpc_pool_hd_data)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .seq_ldpc_issue_valid(seq_ldpc_issue_valid),
+    .seq_ldpc_issue      (seq_ldpc_issue),
+    .issue_word          (2'(issue_word)),
+    .issue_amount        (issue_amount),
+    .seq_ldpc_squash     (seq_ldpc_squash),
+    .app_wr_en           (app_wr_en),
+    .app_wr_group        (commit_group),
+    .qf_count            (qf_count_q),
+    .lq_count            (lq_count_q),
+    .qf_wr_en            (qf_wr_en),
+    .wb_fire             (wb_fire),
+    .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
+    .ldpc_seq_wb         (ldpc_seq_wb),
+    .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
+    .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
+    .ldpc_pool_hd_data   (ldpc_pool_hd_data)
 );

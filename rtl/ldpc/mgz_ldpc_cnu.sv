@@ -1,27 +1,27 @@
 module mgz_ldpc_cnu
   import mgz_pkg::*;
 #(
-  parameter  int unsigned LANES  = 360,
-  parameter  int unsigned WORDS  = 1,
-  localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1,
-  localparam int unsigned IDX_W  = DEGREE_W - 1,
-  localparam int unsigned MSG_W  = 2 * CMAG_W + IDX_W + 1
+    parameter  int unsigned LANES  = 360,
+    parameter  int unsigned WORDS  = 1,
+    localparam int unsigned WORD_W = (WORDS > 1) ? $clog2(WORDS) : 1,
+    localparam int unsigned IDX_W  = DEGREE_W - 1,
+    localparam int unsigned MSG_W  = 2 * CMAG_W + IDX_W + 1
 ) (
-  input  logic                                 clk,
-  input  logic                                 edge_valid,
-  input  logic        [WORD_W-1:0]             edge_word,
-  input  logic                                 edge_first,
-  input  logic                                 edge_last,
-  input  logic        [ IDX_W-1:0]             edge_position,
-  input  logic        [ LANES-1:0][CMAG_W-1:0] edge_mag,
-  input  logic        [ LANES-1:0]             edge_sign,
-  input  logic        [ LANES-1:0]             edge_hard,
-  input  logic        [ LANES-1:0]             edge_present,
-  input  mgz_minsum_e                          ms_mode,
-  input  logic        [       3:0]             ms_param,
-  output logic                                 result_valid,
-  output logic        [ LANES-1:0][ MSG_W-1:0] result_msg,
-  output logic                                 result_held
+    input  logic                                 clk,
+    input  logic                                 edge_valid,
+    input  logic        [WORD_W-1:0]             edge_word,
+    input  logic                                 edge_first,
+    input  logic                                 edge_last,
+    input  logic        [ IDX_W-1:0]             edge_position,
+    input  logic        [ LANES-1:0][CMAG_W-1:0] edge_mag,
+    input  logic        [ LANES-1:0]             edge_sign,
+    input  logic        [ LANES-1:0]             edge_hard,
+    input  logic        [ LANES-1:0]             edge_present,
+    input  mgz_minsum_e                          ms_mode,
+    input  logic        [       3:0]             ms_param,
+    output logic                                 result_valid,
+    output logic        [ LANES-1:0][ MSG_W-1:0] result_msg,
+    output logic                                 result_held
 );
 
   // message row: [4:0] min1, [9:5] min2, [14:10] index of min1, [15] sign
@@ -47,12 +47,12 @@ module mgz_ldpc_cnu
   // a row starts from the corrected largest magnitude, which a layer of
   // degree one leaves as its min2
   mgz_ldpc_correct #(
-    .LANES(1)
+      .LANES(1)
   ) u_start (
-    .ms_mode  (ms_mode),
-    .ms_param (ms_param),
-    .magnitude(MAG_MAX),
-    .corrected(start_mag)
+      .ms_mode  (ms_mode),
+      .ms_param (ms_param),
+      .magnitude(MAG_MAX),
+      .corrected(start_mag)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane

@@ -1,36 +1,36 @@
 module mgz_ldpc_commit
   import mgz_pkg::*;
 #(
-  parameter  int unsigned LANES   = 360,
-  parameter  int unsigned WORDS   = 1,
-  localparam int unsigned WORD_W  = (WORDS > 1) ? $clog2(WORDS) : 1,
-  localparam int unsigned QLANE_W = APP_W + 1
+    parameter  int unsigned LANES   = 360,
+    parameter  int unsigned WORDS   = 1,
+    localparam int unsigned WORD_W  = (WORDS > 1) ? $clog2(WORDS) : 1,
+    localparam int unsigned QLANE_W = APP_W + 1
 ) (
-  input  logic                                        clk,
-  input  logic                                        rst_n,
-  input  logic                                        squash,
-  input  logic                                        stage_valid,
-  input  logic           [SUBSLOT_W-1:0]              stage_subslot,
-  input  logic           [  GROUP_W-1:0]              stage_group,
-  input  logic           [   WORD_W-1:0]              stage_word,
-  input  logic           [   WORD_W-1:0]              stage_quarter,
-  input  logic                                        stage_layer_last,
-  input  logic                                        stage_iter_last,
-  input  logic                                        stage_run_last,
-  input  logic                                        stage_repeat,
-  input  logic                                        stage_held,
-  input  logic           [    LANES-1:0][QLANE_W-1:0] stage_data,
-  output logic                                        commit_valid,
-  output logic           [  GROUP_W-1:0]              commit_group,
-  output logic           [   WORD_W-1:0]              commit_word,
-  output logic           [    LANES-1:0][  APP_W-1:0] commit_data,
-  output logic                                        ldpc_seq_wb_valid,
-  output mgz_writeback_t                              ldpc_seq_wb,
-  output logic                                        ldpc_pool_hd_valid,
-  output logic           [SUBSLOT_W-1:0]              ldpc_pool_hd_subslot,
-  output logic           [  GROUP_W-1:0]              ldpc_pool_hd_group,
-  output logic           [ HD_WORDS-1:0]              ldpc_pool_hd_mask,
-  output logic           [CIRC_SIZE-1:0]              ldpc_pool_hd_data
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        squash,
+    input  logic                                        stage_valid,
+    input  logic           [SUBSLOT_W-1:0]              stage_subslot,
+    input  logic           [  GROUP_W-1:0]              stage_group,
+    input  logic           [   WORD_W-1:0]              stage_word,
+    input  logic           [   WORD_W-1:0]              stage_quarter,
+    input  logic                                        stage_layer_last,
+    input  logic                                        stage_iter_last,
+    input  logic                                        stage_run_last,
+    input  logic                                        stage_repeat,
+    input  logic                                        stage_held,
+    input  logic           [    LANES-1:0][QLANE_W-1:0] stage_data,
+    output logic                                        commit_valid,
+    output logic           [  GROUP_W-1:0]              commit_group,
+    output logic           [   WORD_W-1:0]              commit_word,
+    output logic           [    LANES-1:0][  APP_W-1:0] commit_data,
+    output logic                                        ldpc_seq_wb_valid,
+    output mgz_writeback_t                              ldpc_seq_wb,
+    output logic                                        ldpc_pool_hd_valid,
+    output logic           [SUBSLOT_W-1:0]              ldpc_pool_hd_subslot,
+    output logic           [  GROUP_W-1:0]              ldpc_pool_hd_group,
+    output logic           [ HD_WORDS-1:0]              ldpc_pool_hd_mask,
+    output logic           [CIRC_SIZE-1:0]              ldpc_pool_hd_data
 );
 
   localparam int unsigned HD_DELAY = 3;
@@ -109,7 +109,7 @@ module mgz_ldpc_commit
   // the sequencer's squash comes a cycle after the convergence result, so a
   // speculative write of the converged frame that reaches this stage in the
   // cycle of the result is dropped here
-  assign wr_drop = iter_done_q & converged_q & (wr_subslot_q == end_subslot_q);
+  assign wr_drop      = iter_done_q & converged_q & (wr_subslot_q == end_subslot_q);
   assign wr_commit    = wr_valid_q & ~squash & ~wr_drop;
   assign wr_iter_end  = wr_iter_end_q;
   assign wr_step      = wr_held_q & ~wr_changed_q;

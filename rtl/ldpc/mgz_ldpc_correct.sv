@@ -1,12 +1,12 @@
 module mgz_ldpc_correct
   import mgz_pkg::*;
 #(
-  parameter int unsigned LANES = 360
+    parameter int unsigned LANES = 360
 ) (
-  input  mgz_minsum_e                         ms_mode,
-  input  logic        [      3:0]             ms_param,
-  input  logic        [LANES-1:0][CMAG_W-1:0] magnitude,
-  output logic        [LANES-1:0][CMAG_W-1:0] corrected
+    input  mgz_minsum_e                         ms_mode,
+    input  logic        [      3:0]             ms_param,
+    input  logic        [LANES-1:0][CMAG_W-1:0] magnitude,
+    output logic        [LANES-1:0][CMAG_W-1:0] corrected
 );
 
   localparam logic [CMAG_W-1:0] MAG_MAX = CMAG_W'(LLR_MAX);

@@ -1,14 +1,14 @@
 module mgz_ldpc_issue_decode #(
-  parameter  int unsigned LANES   = 360,
-  parameter  int unsigned WORDS   = 1,
-  parameter  int unsigned SHIFT_W = 9,
-  localparam int unsigned WORD_W  = (WORDS > 1) ? $clog2(WORDS) : 1,
-  localparam int unsigned ROT_W   = $clog2(LANES)
+    parameter  int unsigned LANES   = 360,
+    parameter  int unsigned WORDS   = 1,
+    parameter  int unsigned SHIFT_W = 9,
+    localparam int unsigned WORD_W  = (WORDS > 1) ? $clog2(WORDS) : 1,
+    localparam int unsigned ROT_W   = $clog2(LANES)
 ) (
-  input  logic [        1:0] quarter,
-  input  logic [SHIFT_W-1:0] shift,
-  output logic [ WORD_W-1:0] word,
-  output logic [  ROT_W-1:0] amount
+    input  logic [        1:0] quarter,
+    input  logic [SHIFT_W-1:0] shift,
+    output logic [ WORD_W-1:0] word,
+    output logic [  ROT_W-1:0] amount
 );
 
   localparam int unsigned WORD_SHIFT = $clog2(WORDS);

@@ -1,15 +1,15 @@
 module mgz_ldpc_min_gen
   import mgz_pkg::*;
 #(
-  parameter  int unsigned LANES = 360,
-  localparam int unsigned IDX_W = DEGREE_W - 1,
-  localparam int unsigned MSG_W = 2 * CMAG_W + IDX_W + 1
+    parameter  int unsigned LANES = 360,
+    localparam int unsigned IDX_W = DEGREE_W - 1,
+    localparam int unsigned MSG_W = 2 * CMAG_W + IDX_W + 1
 ) (
-  input  logic [LANES-1:0][MSG_W-1:0] row_msg,
-  input  logic [IDX_W-1:0]            edge_position,
-  input  logic [LANES-1:0]            edge_sign,
-  input  logic [LANES-1:0]            edge_zero,
-  output logic [LANES-1:0][LLR_W-1:0] edge_msg
+    input  logic [LANES-1:0][MSG_W-1:0] row_msg,
+    input  logic [IDX_W-1:0]            edge_position,
+    input  logic [LANES-1:0]            edge_sign,
+    input  logic [LANES-1:0]            edge_zero,
+    output logic [LANES-1:0][LLR_W-1:0] edge_msg
 );
 
   // row layout as the check node stores it: min1, min2, index of min1 and

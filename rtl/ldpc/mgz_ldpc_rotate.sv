@@ -1,17 +1,17 @@
 module mgz_ldpc_rotate #(
-  parameter int unsigned LANES = 360,
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned STAGES = 3,
-  localparam int unsigned AMOUNT_W = $clog2(LANES)
+    parameter int unsigned LANES = 360,
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned STAGES = 3,
+    localparam int unsigned AMOUNT_W = $clog2(LANES)
 ) (
-  input  logic                           clk,
-  input  logic                           rst_n,
-  input  logic                           flush,
-  input  logic                           in_valid,
-  input  logic [AMOUNT_W-1:0]            in_amount,
-  input  logic [   LANES-1:0][WIDTH-1:0] in_data,
-  output logic                           out_valid,
-  output logic [   LANES-1:0][WIDTH-1:0] out_data
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           flush,
+    input  logic                           in_valid,
+    input  logic [AMOUNT_W-1:0]            in_amount,
+    input  logic [   LANES-1:0][WIDTH-1:0] in_data,
+    output logic                           out_valid,
+    output logic [   LANES-1:0][WIDTH-1:0] out_data
 );
 
   // out_data[i] = in_data[(i + in_amount) mod LANES], STAGES cycles later;

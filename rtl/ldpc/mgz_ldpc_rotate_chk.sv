@@ -1,19 +1,19 @@
 // checkers sample the reset in their disable clauses
 /* verilator lint_off SYNCASYNCNET */
 module mgz_ldpc_rotate_chk #(
-  parameter int unsigned LANES = 360,
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned STAGES = 3,
-  parameter int unsigned AMOUNT_W = $clog2(LANES)
+    parameter int unsigned LANES = 360,
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned STAGES = 3,
+    parameter int unsigned AMOUNT_W = $clog2(LANES)
 ) (
-  input logic                           clk,
-  input logic                           rst_n,
-  input logic                           flush,
-  input logic                           in_valid,
-  input logic [AMOUNT_W-1:0]            in_amount,
-  input logic [   LANES-1:0][WIDTH-1:0] in_data,
-  input logic                           out_valid,
-  input logic [   LANES-1:0][WIDTH-1:0] out_data
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           flush,
+    input logic                           in_valid,
+    input logic [AMOUNT_W-1:0]            in_amount,
+    input logic [   LANES-1:0][WIDTH-1:0] in_data,
+    input logic                           out_valid,
+    input logic [   LANES-1:0][WIDTH-1:0] out_data
 );
 
   // plain rotation, out[i] = in[(i + amount) mod LANES], carried through a
@@ -68,18 +68,18 @@ endmodule
 // the rotate proof instantiates the checker on its own rotator
 `ifndef FORMAL
 bind mgz_ldpc_rotate mgz_ldpc_rotate_chk #(
-  .LANES   (LANES),
-  .WIDTH   (WIDTH),
-  .STAGES  (STAGES),
-  .AMOUNT_W(AMOUNT_W)
+    .LANES   (LANES),
+    .WIDTH   (WIDTH),
+    .STAGES  (STAGES),
+    .AMOUNT_W(AMOUNT_W)
 ) u_rotate_chk (
-  .clk      (clk),
-  .rst_n    (rst_n),
-  .flush    (flush),
-  .in_valid (in_valid),
-  .in_amount(in_amount),
-  .in_data  (in_data),
-  .out_valid(out_valid),
-  .out_data (out_data)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .in_valid (in_valid),
+    .in_amount(in_amount),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_data (out_data)
 );
 `endif

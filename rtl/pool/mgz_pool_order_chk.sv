@@ -11,33 +11,33 @@ module mgz_pool_order_chk
     localparam int unsigned SUBSLOTS = 4 * SLOTS,
     localparam int unsigned STREAM_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input mgz_stream_cfg_t   [    STREAMS-1:0] regs_all_stream_cfg,
-    input logic                                cellin_pool_alloc_valid,
-    input mgz_alloc_req_t                      cellin_pool_alloc_req,
-    input logic                                pool_cellin_alloc_ready,
-    input logic                                pool_cellin_alloc_rsp_valid,
-    input mgz_alloc_rsp_t                      pool_cellin_alloc_rsp,
-    input logic                                bitdi_pool_valid,
-    input mgz_chunk_t                          bitdi_pool_chunk,
-    input logic                                pool_bitdi_ready,
-    input logic                                pool_seq_valid,
-    input mgz_slot_frame_t                     pool_seq_frame,
-    input logic                                seq_pool_ready,
-    input logic                                seq_pool_decoded_valid,
-    input mgz_decoded_t                        seq_pool_decoded,
-    input logic                                pool_bch_valid,
-    input mgz_slot_frame_t                     pool_bch_frame,
-    input logic                                bch_pool_ready,
-    input logic                                bch_pool_result_valid,
-    input mgz_bch_result_t                     bch_pool_result,
-    input logic              [    STREAMS-1:0] pool_out_head_valid,
-    input mgz_done_t                           pool_out_head,
-    input logic                                out_pool_pop_valid,
-    input logic              [   STREAM_W-1:0] out_pool_pop_stream,
-    input logic                                out_pool_free_valid,
-    input logic              [  SUBSLOT_W-1:0] out_pool_free_subslot
+    input logic                            clk,
+    input logic                            rst_n,
+    input mgz_stream_cfg_t [  STREAMS-1:0] regs_all_stream_cfg,
+    input logic                            cellin_pool_alloc_valid,
+    input mgz_alloc_req_t                  cellin_pool_alloc_req,
+    input logic                            pool_cellin_alloc_ready,
+    input logic                            pool_cellin_alloc_rsp_valid,
+    input mgz_alloc_rsp_t                  pool_cellin_alloc_rsp,
+    input logic                            bitdi_pool_valid,
+    input mgz_chunk_t                      bitdi_pool_chunk,
+    input logic                            pool_bitdi_ready,
+    input logic                            pool_seq_valid,
+    input mgz_slot_frame_t                 pool_seq_frame,
+    input logic                            seq_pool_ready,
+    input logic                            seq_pool_decoded_valid,
+    input mgz_decoded_t                    seq_pool_decoded,
+    input logic                            pool_bch_valid,
+    input mgz_slot_frame_t                 pool_bch_frame,
+    input logic                            bch_pool_ready,
+    input logic                            bch_pool_result_valid,
+    input mgz_bch_result_t                 bch_pool_result,
+    input logic            [  STREAMS-1:0] pool_out_head_valid,
+    input mgz_done_t                       pool_out_head,
+    input logic                            out_pool_pop_valid,
+    input logic            [ STREAM_W-1:0] out_pool_pop_stream,
+    input logic                            out_pool_free_valid,
+    input logic            [SUBSLOT_W-1:0] out_pool_free_subslot
 );
 
   sub_track_t [SUBSLOTS-1:0] track_q;
@@ -102,7 +102,7 @@ module mgz_pool_order_chk
       flush_q <= '0;
     end else begin
       alloc_take_q <= alloc_take;
-      alloc_req_q <= cellin_pool_alloc_req;
+      alloc_req_q  <= cellin_pool_alloc_req;
       for (int t = 0; t < STREAMS; t++) begin
         flush_q[0][t] <= regs_all_stream_cfg[t].flush;
       end
@@ -164,7 +164,7 @@ module mgz_pool_order_chk
       end
 
       if (out_pool_free_valid && in_range(out_pool_free_subslot)) begin
-        track_q[out_pool_free_subslot].state <= ST_FREE;
+        track_q[out_pool_free_subslot].state  <= ST_FREE;
         track_q[out_pool_free_subslot].reused <= 1'b1;
       end
 
@@ -178,11 +178,11 @@ module mgz_pool_order_chk
 
   always_comb begin
     grant_vacant = 1'b1;
-    grant_shape = 1'b1;
-    grant_state = ST_FREE;
+    grant_shape  = 1'b1;
+    grant_state  = ST_FREE;
     if (in_range(grant_sub)) begin
       grant_vacant = vacant(track_q[grant_sub]);
-      grant_state = track_q[grant_sub].state;
+      grant_state  = track_q[grant_sub].state;
       if (!alloc_req_q.frame.is_short) begin
         grant_shape = grant_sub[1:0] == 2'd0;
         for (int q = 1; q < 4; q++) begin
@@ -207,8 +207,9 @@ module mgz_pool_order_chk
           (pool_seq_frame.frame.index == track_q[seq_sub].index) &&
           (pool_seq_frame.frame.is_short == track_q[seq_sub].is_short);
       for (int i = 0; i < SUBSLOTS; i++) begin
-        if ((track_q[i].state == ST_ENDED) && !track_q[i].discardable &&
-            older(track_q[i].end_seq, track_q[seq_sub].end_seq, end_count_q)) begin
+        if ((track_q[i].state == ST_ENDED) && !track_q[i].discardable && older(
+                track_q[i].end_seq, track_q[seq_sub].end_seq, end_count_q
+            )) begin
           seq_oldest = 1'b0;
         end
       end
@@ -227,8 +228,9 @@ module mgz_pool_order_chk
       bch_fields = (pool_bch_frame.frame.stream == track_q[bch_sub].stream) &&
           (pool_bch_frame.frame.index == track_q[bch_sub].index);
       for (int i = 0; i < SUBSLOTS; i++) begin
-        if (((track_q[i].state == ST_DECODING) || (track_q[i].state == ST_DECODED)) &&
-            older(track_q[i].decode_seq, track_q[bch_sub].decode_seq, decode_count_q)) begin
+        if (((track_q[i].state == ST_DECODING) || (track_q[i].state == ST_DECODED)) && older(
+                track_q[i].decode_seq, track_q[bch_sub].decode_seq, decode_count_q
+            )) begin
           bch_oldest = 1'b0;
         end
       end
@@ -244,16 +246,22 @@ module mgz_pool_order_chk
 
   always_comb begin
     head_entry = in_range(head_sub) ? track_q[head_sub] : '0;
-    head_ready = in_range(head_sub) && ((head_entry.state == ST_CORRECTED) ||
-        (head_entry.state == ST_ENDED_ERROR) || (head_entry.state == ST_DECODED_ERROR));
+    head_ready = in_range(head_sub) &&
+        ((head_entry.state == ST_CORRECTED) || (head_entry.state == ST_ENDED_ERROR) ||
+         (head_entry.state == ST_DECODED_ERROR));
     head_fields = in_range(head_sub) && (head_entry.stream == out_pool_pop_stream) &&
         (pool_out_head.frame.stream == out_pool_pop_stream) &&
         (pool_out_head.frame.index == head_entry.index) &&
         (pool_out_head.frame.is_short == head_entry.is_short);
     head_oldest = 1'b1;
     for (int i = 0; i < SUBSLOTS; i++) begin
-      if (live(track_q[i]) && (track_q[i].stream == out_pool_pop_stream) &&
-          older(track_q[i].admit_seq, head_entry.admit_seq, admit_count_q[STREAM_IDX_W'(out_pool_pop_stream)])) begin
+      if (live(
+              track_q[i]
+          ) && (track_q[i].stream == out_pool_pop_stream) && older(
+              track_q[i].admit_seq,
+              head_entry.admit_seq,
+              admit_count_q[STREAM_IDX_W'(out_pool_pop_stream)]
+          )) begin
         head_oldest = 1'b0;
       end
     end
@@ -323,13 +331,15 @@ module mgz_pool_order_chk
     bch_waiting = 1'b0;
     out_waiting = 1'b0;
     for (int i = 0; i < SUBSLOTS; i++) begin
-      if (seq_take && (32'(i) != 32'(seq_sub)) && (track_q[i].state == ST_ENDED)) seq_waiting = 1'b1;
+      if (seq_take && (32'(i) != 32'(seq_sub)) && (track_q[i].state == ST_ENDED))
+        seq_waiting = 1'b1;
       if (bch_take && (32'(i) != 32'(bch_sub)) &&
           ((track_q[i].state == ST_DECODING) || (track_q[i].state == ST_DECODED))) begin
         bch_waiting = 1'b1;
       end
-      if (head_shown && out_pool_pop_valid && (32'(i) != 32'(head_sub)) && live(track_q[i]) &&
-          (track_q[i].stream == out_pool_pop_stream)) begin
+      if (head_shown && out_pool_pop_valid && (32'(i) != 32'(head_sub)) && live(
+              track_q[i]
+          ) && (track_q[i].stream == out_pool_pop_stream)) begin
         out_waiting = 1'b1;
       end
     end
@@ -340,7 +350,9 @@ module mgz_pool_order_chk
   c_short_grant :
   cover property (@(posedge clk) rst_n && grant && alloc_req_q.frame.is_short && (grant_sub[1:0] != 2'd0));
   c_abort_regrant :
-  cover property (@(posedge clk) rst_n && grant && in_range(grant_sub) && (grant_state == ST_ABORTED));
+  cover property (@(posedge clk) rst_n && grant && in_range(
+      grant_sub
+  ) && (grant_state == ST_ABORTED));
   c_bch_behind :
   cover property (@(posedge clk) rst_n && bch_waiting);
   c_pop :
@@ -350,8 +362,9 @@ module mgz_pool_order_chk
   c_free :
   cover property (@(posedge clk) rst_n && out_pool_free_valid);
   c_free_regrant :
-  cover property (@(posedge clk) rst_n && grant && in_range(grant_sub) && (grant_state == ST_FREE) &&
-                  track_q[grant_sub].reused);
+  cover property (@(posedge clk) rst_n && grant && in_range(
+      grant_sub
+  ) && (grant_state == ST_FREE) && track_q[grant_sub].reused);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

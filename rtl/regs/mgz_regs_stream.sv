@@ -164,8 +164,11 @@ module mgz_regs_stream
         if (!unit_regs_hit[src].valid || (32'(unit_regs_hit[src].stream) != STREAM)
             || !unit_regs_hit[src].counter[c]) begin
           stat_term[c][src] = '0;
-        end else if ((counter_kind(c) == EVT_ITERATIONS)
-                     || (counter_kind(c) == EVT_BCH_CORRECTED)) begin
+        end else if ((counter_kind(
+                c
+            ) == EVT_ITERATIONS) || (counter_kind(
+                c
+            ) == EVT_BCH_CORRECTED)) begin
           stat_term[c][src] = STAT_INC_W'(unit_regs_hit[src].amount);
         end else begin
           stat_term[c][src] = STAT_INC_W'(1);
@@ -180,7 +183,7 @@ module mgz_regs_stream
       stat_inc_q <= '0;
       stat_q <= '0;
     end else begin
-      stat_inc_q  <= stat_inc;
+      stat_inc_q <= stat_inc;
       for (int unsigned c = 0; c < STAT_COUNTERS; c++) begin
         stat_q[c] <= stat_q[c] + 32'(stat_inc_q[c]);
       end

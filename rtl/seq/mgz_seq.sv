@@ -1,31 +1,31 @@
 module mgz_seq
   import mgz_pkg::*;
 #(
-  parameter int unsigned LANES  = 360,
-  parameter int unsigned GROUPS = GROUPS_NORMAL
+    parameter int unsigned LANES  = 360,
+    parameter int unsigned GROUPS = GROUPS_NORMAL
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              pool_seq_valid,
-  input  mgz_slot_frame_t                   pool_seq_frame,
-  output logic                              seq_pool_ready,
-  input  logic                              pool_seq_slot_free,
-  output logic                              seq_pool_ft_valid,
-  output logic            [  SUBSLOT_W-1:0] seq_pool_ft_subslot,
-  output logic            [    GROUP_W-1:0] seq_pool_ft_group,
-  output logic                              seq_pool_decoded_valid,
-  output mgz_decoded_t                      seq_pool_decoded,
-  output logic                              seq_regs_desc_rd_valid,
-  output logic            [DESC_ADDR_W-1:0] seq_regs_desc_rd_addr,
-  input  mgz_desc_t                         regs_seq_desc_rd_data,
-  output mgz_stat_evt_t   [            1:0] seq_regs_evt,
-  output mgz_err_t                          seq_regs_err,
-  output logic                              seq_regs_idle,
-  output logic                              seq_ldpc_issue_valid,
-  output mgz_issue_t                        seq_ldpc_issue,
-  output logic                              seq_ldpc_squash,
-  input  logic                              ldpc_seq_wb_valid,
-  input  mgz_writeback_t                    ldpc_seq_wb
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              pool_seq_valid,
+    input  mgz_slot_frame_t                   pool_seq_frame,
+    output logic                              seq_pool_ready,
+    input  logic                              pool_seq_slot_free,
+    output logic                              seq_pool_ft_valid,
+    output logic            [  SUBSLOT_W-1:0] seq_pool_ft_subslot,
+    output logic            [    GROUP_W-1:0] seq_pool_ft_group,
+    output logic                              seq_pool_decoded_valid,
+    output mgz_decoded_t                      seq_pool_decoded,
+    output logic                              seq_regs_desc_rd_valid,
+    output logic            [DESC_ADDR_W-1:0] seq_regs_desc_rd_addr,
+    input  mgz_desc_t                         regs_seq_desc_rd_data,
+    output mgz_stat_evt_t   [            1:0] seq_regs_evt,
+    output mgz_err_t                          seq_regs_err,
+    output logic                              seq_regs_idle,
+    output logic                              seq_ldpc_issue_valid,
+    output mgz_issue_t                        seq_ldpc_issue,
+    output logic                              seq_ldpc_squash,
+    input  logic                              ldpc_seq_wb_valid,
+    input  mgz_writeback_t                    ldpc_seq_wb
 );
 
   localparam int unsigned WORDS = CIRC_SIZE / LANES;
@@ -171,23 +171,23 @@ module mgz_seq
   end
 
   mgz_seq_scan #(
-    .BUF_DEPTH(BUF_DEPTH),
-    .WINDOW   (WINDOW),
-    .LSEQ_W   (LSEQ_W)
+      .BUF_DEPTH(BUF_DEPTH),
+      .WINDOW   (WINDOW),
+      .LSEQ_W   (LSEQ_W)
   ) u_scan (
-    .count              (buf_count_q),
-    .entry_lseq         (entry_lseq),
-    .entry_repeat       (entry_repeat),
-    .entry_last_in_layer(entry_last_in_layer),
-    .slot_busy          (slot_busy_q),
-    .in_layer           (in_layer),
-    .layer_entries      (layer_entries),
-    .candidate          (candidate),
-    .eligible           (eligible),
-    .run_len            (run_len),
-    .run_whole          (run_whole),
-    .pick_valid         (pick_valid),
-    .pick               (pick)
+      .count              (buf_count_q),
+      .entry_lseq         (entry_lseq),
+      .entry_repeat       (entry_repeat),
+      .entry_last_in_layer(entry_last_in_layer),
+      .slot_busy          (slot_busy_q),
+      .in_layer           (in_layer),
+      .layer_entries      (layer_entries),
+      .candidate          (candidate),
+      .eligible           (eligible),
+      .run_len            (run_len),
+      .run_whole          (run_whole),
+      .pick_valid         (pick_valid),
+      .pick               (pick)
   );
 
   // issue decision
@@ -252,25 +252,25 @@ module mgz_seq
   assign issue_layer_first = issue_n.layer_first && (quarter_now == 2'd0);
 
   mgz_seq_hazard #(
-    .LANES (LANES),
-    .GROUPS(GROUPS)
+      .LANES (LANES),
+      .GROUPS(GROUPS)
   ) u_hazard (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .squash           (squash_q),
-    .issue            (go),
-    .issue_group      (issue_n.group),
-    .issue_layer_first(issue_layer_first),
-    .opens_layer      (opens_layer),
-    .notice_write     (notice_write),
-    .notice_group     (ldpc_seq_wb.group),
-    .notice_layer_end (ldpc_seq_wb.layer_end),
-    .busy             (busy),
-    .busy_stay        (busy_stay),
-    .full             (stall),
-    .pend_q           (pend_q),
-    .inflight_q       (inflight_q),
-    .layers_inflight_q(layers_inflight_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .squash           (squash_q),
+      .issue            (go),
+      .issue_group      (issue_n.group),
+      .issue_layer_first(issue_layer_first),
+      .opens_layer      (opens_layer),
+      .notice_write     (notice_write),
+      .notice_group     (ldpc_seq_wb.group),
+      .notice_layer_end (ldpc_seq_wb.layer_end),
+      .busy             (busy),
+      .busy_stay        (busy_stay),
+      .full             (stall),
+      .pend_q           (pend_q),
+      .inflight_q       (inflight_q),
+      .layers_inflight_q(layers_inflight_q)
   );
 
   assign go = front_valid_q && running_q && !hold &&
@@ -453,35 +453,35 @@ module mgz_seq
   assign fetch_allow = (buf_count_q + BUF_W'(fetch_inflight)) < BUF_W'(BUF_DEPTH);
 
   mgz_seq_fetch #(
-    .GROUPS(GROUPS)
+      .GROUPS(GROUPS)
   ) u_fetch (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .start                 (fetch_start),
-    .stop                  (fetch_stop),
-    .allow                 (fetch_allow),
-    .adopt                 (fetch_adopt),
-    .next_valid            (pool_seq_valid),
-    .next_bypass           (pool_seq_frame.frame.bypass),
-    .next_base             (pool_seq_frame.frame.code.desc_base),
-    .next_count            (pool_seq_frame.frame.code.desc_count),
-    .next_layers           (pool_seq_frame.frame.code.layers),
-    .next_short            (pool_seq_frame.frame.is_short),
-    .next_cap              (offer_cap),
-    .chained               (fetch_chained),
-    .seq_regs_desc_rd_valid(seq_regs_desc_rd_valid),
-    .seq_regs_desc_rd_addr (seq_regs_desc_rd_addr),
-    .regs_seq_desc_rd_data (regs_seq_desc_rd_data),
-    .inflight              (fetch_inflight),
-    .arrive_any            (arrive_any),
-    .arrive_valid          (arrive_valid),
-    .arrive_desc           (arrive_entry.desc),
-    .arrive_circ           (arrive_entry.circ),
-    .arrive_layer          (arrive_entry.layer),
-    .arrive_lseq           (arrive_entry.lseq),
-    .arrive_position       (arrive_entry.position),
-    .arrive_final          (arrive_entry.final_desc),
-    .table_error           (table_error)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .start                 (fetch_start),
+      .stop                  (fetch_stop),
+      .allow                 (fetch_allow),
+      .adopt                 (fetch_adopt),
+      .next_valid            (pool_seq_valid),
+      .next_bypass           (pool_seq_frame.frame.bypass),
+      .next_base             (pool_seq_frame.frame.code.desc_base),
+      .next_count            (pool_seq_frame.frame.code.desc_count),
+      .next_layers           (pool_seq_frame.frame.code.layers),
+      .next_short            (pool_seq_frame.frame.is_short),
+      .next_cap              (offer_cap),
+      .chained               (fetch_chained),
+      .seq_regs_desc_rd_valid(seq_regs_desc_rd_valid),
+      .seq_regs_desc_rd_addr (seq_regs_desc_rd_addr),
+      .regs_seq_desc_rd_data (regs_seq_desc_rd_data),
+      .inflight              (fetch_inflight),
+      .arrive_any            (arrive_any),
+      .arrive_valid          (arrive_valid),
+      .arrive_desc           (arrive_entry.desc),
+      .arrive_circ           (arrive_entry.circ),
+      .arrive_layer          (arrive_entry.layer),
+      .arrive_lseq           (arrive_entry.lseq),
+      .arrive_position       (arrive_entry.position),
+      .arrive_final          (arrive_entry.final_desc),
+      .table_error           (table_error)
   );
 
   // window storage: the issued entry leaves and the rest close up behind it
@@ -635,21 +635,21 @@ module mgz_seq
   assign seq_regs_idle = !front_valid_q && !back_valid_q && (inflight_q == '0) && !issue_valid_q;
 
   mgz_seq_report u_report (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .report                (report_n),
-    .report_subslot        (report_rec.subslot),
-    .report_stream         (report_rec.stream),
-    .report_err            (report_rec.err),
-    .report_bypass         (report_rec.bypass),
-    .report_converged      (report_rec.converged),
-    .report_cause          (report_rec.cause),
-    .report_started        (report_rec.started),
-    .table_error           (table_error & running_q),
-    .seq_pool_decoded_valid(seq_pool_decoded_valid),
-    .seq_pool_decoded      (seq_pool_decoded),
-    .seq_regs_evt          (seq_regs_evt),
-    .seq_regs_err          (seq_regs_err)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .report                (report_n),
+      .report_subslot        (report_rec.subslot),
+      .report_stream         (report_rec.stream),
+      .report_err            (report_rec.err),
+      .report_bypass         (report_rec.bypass),
+      .report_converged      (report_rec.converged),
+      .report_cause          (report_rec.cause),
+      .report_started        (report_rec.started),
+      .table_error           (table_error & running_q),
+      .seq_pool_decoded_valid(seq_pool_decoded_valid),
+      .seq_pool_decoded      (seq_pool_decoded),
+      .seq_regs_evt          (seq_regs_evt),
+      .seq_regs_err          (seq_regs_err)
   );
 
 endmodule

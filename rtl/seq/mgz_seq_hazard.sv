@@ -1,30 +1,30 @@
 module mgz_seq_hazard
   import mgz_pkg::*;
 #(
-  parameter  int unsigned LANES      = 360,
-  parameter  int unsigned GROUPS     = GROUPS_NORMAL,
-  localparam int unsigned WORDS      = CIRC_SIZE / LANES,
-  localparam int unsigned PEND_W     = DEGREE_W,
-  localparam int unsigned INFLIGHT_W = $clog2(64 * WORDS + 1),
-  localparam int unsigned LAYERS_W   = 5,
-  localparam int unsigned GROUP_SPAN = 1 << GROUP_W
+    parameter  int unsigned LANES      = 360,
+    parameter  int unsigned GROUPS     = GROUPS_NORMAL,
+    localparam int unsigned WORDS      = CIRC_SIZE / LANES,
+    localparam int unsigned PEND_W     = DEGREE_W,
+    localparam int unsigned INFLIGHT_W = $clog2(64 * WORDS + 1),
+    localparam int unsigned LAYERS_W   = 5,
+    localparam int unsigned GROUP_SPAN = 1 << GROUP_W
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              squash,
-  input  logic                              issue,
-  input  logic [   GROUP_W-1:0]             issue_group,
-  input  logic                              issue_layer_first,
-  input  logic                              opens_layer,
-  input  logic                              notice_write,
-  input  logic [   GROUP_W-1:0]             notice_group,
-  input  logic                              notice_layer_end,
-  output logic [GROUP_SPAN-1:0]             busy,
-  output logic [GROUP_SPAN-1:0]             busy_stay,
-  output logic                              full,
-  output logic [    GROUPS-1:0][PEND_W-1:0] pend_q,
-  output logic [INFLIGHT_W-1:0]             inflight_q,
-  output logic [  LAYERS_W-1:0]             layers_inflight_q
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              squash,
+    input  logic                              issue,
+    input  logic [   GROUP_W-1:0]             issue_group,
+    input  logic                              issue_layer_first,
+    input  logic                              opens_layer,
+    input  logic                              notice_write,
+    input  logic [   GROUP_W-1:0]             notice_group,
+    input  logic                              notice_layer_end,
+    output logic [GROUP_SPAN-1:0]             busy,
+    output logic [GROUP_SPAN-1:0]             busy_stay,
+    output logic                              full,
+    output logic [    GROUPS-1:0][PEND_W-1:0] pend_q,
+    output logic [INFLIGHT_W-1:0]             inflight_q,
+    output logic [  LAYERS_W-1:0]             layers_inflight_q
 );
 
   // limits of the decoder core's q fifo and layer queue, with room for one

@@ -1,21 +1,21 @@
 module mgz_seq_report
   import mgz_pkg::*;
 (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          report,
-  input  logic          [SUBSLOT_W-1:0] report_subslot,
-  input  logic          [ STREAM_W-1:0] report_stream,
-  input  logic                          report_err,
-  input  logic                          report_bypass,
-  input  logic                          report_converged,
-  input  mgz_stop_e                     report_cause,
-  input  logic          [   ITER_W-1:0] report_started,
-  input  logic                          table_error,
-  output logic                          seq_pool_decoded_valid,
-  output mgz_decoded_t                  seq_pool_decoded,
-  output mgz_stat_evt_t [          1:0] seq_regs_evt,
-  output mgz_err_t                      seq_regs_err
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          report,
+    input  logic          [SUBSLOT_W-1:0] report_subslot,
+    input  logic          [ STREAM_W-1:0] report_stream,
+    input  logic                          report_err,
+    input  logic                          report_bypass,
+    input  logic                          report_converged,
+    input  mgz_stop_e                     report_cause,
+    input  logic          [   ITER_W-1:0] report_started,
+    input  logic                          table_error,
+    output logic                          seq_pool_decoded_valid,
+    output mgz_decoded_t                  seq_pool_decoded,
+    output mgz_stat_evt_t [          1:0] seq_regs_evt,
+    output mgz_err_t                      seq_regs_err
 );
 
   logic decoded_valid_q;

@@ -1,26 +1,26 @@
 module mgz_seq_scan
   import mgz_pkg::*;
 #(
-  parameter  int unsigned BUF_DEPTH = 8,
-  parameter  int unsigned WINDOW    = 4,
-  parameter  int unsigned LSEQ_W    = 3,
-  localparam int unsigned BUF_W     = $clog2(BUF_DEPTH + 1),
-  localparam int unsigned SLOT_W    = $clog2(BUF_DEPTH),
-  localparam int unsigned RUN_W     = $clog2(BUF_DEPTH + 1)
+    parameter  int unsigned BUF_DEPTH = 8,
+    parameter  int unsigned WINDOW    = 4,
+    parameter  int unsigned LSEQ_W    = 3,
+    localparam int unsigned BUF_W     = $clog2(BUF_DEPTH + 1),
+    localparam int unsigned SLOT_W    = $clog2(BUF_DEPTH),
+    localparam int unsigned RUN_W     = $clog2(BUF_DEPTH + 1)
 ) (
-  input  logic [    BUF_W-1:0]             count,
-  input  logic [BUF_DEPTH-1:0][LSEQ_W-1:0] entry_lseq,
-  input  logic [BUF_DEPTH-1:0]             entry_repeat,
-  input  logic [BUF_DEPTH-1:0]             entry_last_in_layer,
-  input  logic [   WINDOW-1:0]             slot_busy,
-  output logic [BUF_DEPTH-1:0]             in_layer,
-  output logic [    BUF_W-1:0]             layer_entries,
-  output logic [   WINDOW-1:0]             candidate,
-  output logic [   WINDOW-1:0]             eligible,
-  output logic [   WINDOW-1:0][ RUN_W-1:0] run_len,
-  output logic [   WINDOW-1:0]             run_whole,
-  output logic                             pick_valid,
-  output logic [   SLOT_W-1:0]             pick
+    input  logic [    BUF_W-1:0]             count,
+    input  logic [BUF_DEPTH-1:0][LSEQ_W-1:0] entry_lseq,
+    input  logic [BUF_DEPTH-1:0]             entry_repeat,
+    input  logic [BUF_DEPTH-1:0]             entry_last_in_layer,
+    input  logic [   WINDOW-1:0]             slot_busy,
+    output logic [BUF_DEPTH-1:0]             in_layer,
+    output logic [    BUF_W-1:0]             layer_entries,
+    output logic [   WINDOW-1:0]             candidate,
+    output logic [   WINDOW-1:0]             eligible,
+    output logic [   WINDOW-1:0][ RUN_W-1:0] run_len,
+    output logic [   WINDOW-1:0]             run_whole,
+    output logic                             pick_valid,
+    output logic [   SLOT_W-1:0]             pick
 );
 
   always_comb begin

@@ -13,22 +13,22 @@ module mgz_pool_formal
     localparam int unsigned SUBSLOTS = 4 * SLOTS,
     localparam int unsigned STREAM_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1
 ) (
-    input logic                              clk,
-    input mgz_stream_cfg_t   [  STREAMS-1:0] regs_all_stream_cfg,
-    input logic                              cellin_pool_alloc_valid,
-    input mgz_alloc_req_t                    cellin_pool_alloc_req,
-    input logic                              bitdi_pool_valid,
-    input mgz_chunk_t                        bitdi_pool_chunk,
-    input logic                              seq_pool_ready,
-    input logic                              seq_pool_decoded_valid,
-    input mgz_decoded_t                      seq_pool_decoded,
-    input logic                              bch_pool_ready,
-    input logic                              bch_pool_result_valid,
-    input mgz_bch_result_t                   bch_pool_result,
-    input logic                              out_pool_pop_valid,
-    input logic              [ STREAM_W-1:0] out_pool_pop_stream,
-    input logic                              out_pool_free_valid,
-    input logic              [SUBSLOT_W-1:0] out_pool_free_subslot
+    input logic                            clk,
+    input mgz_stream_cfg_t [  STREAMS-1:0] regs_all_stream_cfg,
+    input logic                            cellin_pool_alloc_valid,
+    input mgz_alloc_req_t                  cellin_pool_alloc_req,
+    input logic                            bitdi_pool_valid,
+    input mgz_chunk_t                      bitdi_pool_chunk,
+    input logic                            seq_pool_ready,
+    input logic                            seq_pool_decoded_valid,
+    input mgz_decoded_t                    seq_pool_decoded,
+    input logic                            bch_pool_ready,
+    input logic                            bch_pool_result_valid,
+    input mgz_bch_result_t                 bch_pool_result,
+    input logic                            out_pool_pop_valid,
+    input logic            [ STREAM_W-1:0] out_pool_pop_stream,
+    input logic                            out_pool_free_valid,
+    input logic            [SUBSLOT_W-1:0] out_pool_free_subslot
 );
 
   localparam int unsigned BCH_FRAMES = 3;
@@ -183,16 +183,18 @@ module mgz_pool_formal
 
   always_comb begin
     chunk_filling = 1'b0;
-    chunk_first = 1'b1;
+    chunk_first   = 1'b1;
     if (32'(bitdi_pool_chunk.subslot) < SUBSLOTS) begin
       chunk_filling = u_chk.track_q[bitdi_pool_chunk.subslot].state == ST_FILLING;
 `ifndef POOL_ANY_END_ORDER
       for (int i = 0; i < SUBSLOTS; i++) begin
         if ((u_chk.track_q[i].state == ST_FILLING) &&
             (u_chk.track_q[i].stream == u_chk.track_q[bitdi_pool_chunk.subslot].stream) &&
-            older(u_chk.track_q[i].admit_seq,
-                        u_chk.track_q[bitdi_pool_chunk.subslot].admit_seq,
-                        u_chk.admit_count_q[STREAM_IDX_W'(u_chk.track_q[i].stream)])) begin
+            older(
+                u_chk.track_q[i].admit_seq,
+                u_chk.track_q[bitdi_pool_chunk.subslot].admit_seq,
+                u_chk.admit_count_q[STREAM_IDX_W'(u_chk.track_q[i].stream)]
+            )) begin
           chunk_first = 1'b0;
         end
       end

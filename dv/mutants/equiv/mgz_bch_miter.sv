@@ -1,3 +1,9 @@
+`ifdef FAIL_WITH_DONE
+`define MGZ_BCH_COPY mgz_bch
+`else
+`define MGZ_BCH_COPY mgz_bch_mutant
+`endif
+
 module mgz_bch_miter
   import mgz_pkg::*;
 #(
@@ -5,15 +11,15 @@ module mgz_bch_miter
     parameter int unsigned CHIEN_PAR = 30,
     parameter int unsigned SLOTS = 3
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   pool_bch_valid,
-    input mgz_slot_frame_t        pool_bch_frame,
-    input logic                   pool_bch_hd_rd_ready,
-    input logic [CIRC_SIZE-1:0]   pool_bch_hd_rd_data,
-    input logic                   out_bch_req_valid,
-    input mgz_correct_req_t       out_bch_req,
-    input logic                   out_bch_ready
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             pool_bch_valid,
+    input mgz_slot_frame_t                  pool_bch_frame,
+    input logic                             pool_bch_hd_rd_ready,
+    input logic             [CIRC_SIZE-1:0] pool_bch_hd_rd_data,
+    input logic                             out_bch_req_valid,
+    input mgz_correct_req_t                 out_bch_req,
+    input logic                             out_bch_ready
 );
 
   typedef struct packed {
@@ -62,11 +68,7 @@ module mgz_bch_miter
 
   // with FAIL_WITH_DONE both copies are the design, and the proof shows that
   // the unit reads the search's fail flag only with its done pulse
-`ifdef FAIL_WITH_DONE
-  mgz_bch #(
-`else
-  mgz_bch_mutant #(
-`endif
+  `MGZ_BCH_COPY #(
       .LANES    (LANES),
       .CHIEN_PAR(CHIEN_PAR),
       .SLOTS    (SLOTS)
@@ -141,7 +143,7 @@ module mgz_bch_miter
     result = value;
     if (!value.hd_rd_valid) begin
       result.hd_rd_subslot = '0;
-      result.hd_rd_group = '0;
+      result.hd_rd_group   = '0;
     end
     if (!value.result_valid) result.result = '0;
     if (!value.evt.valid) result.evt = '0;

@@ -4,14 +4,14 @@ module mgz_bch_search_miter
 #(
     parameter int unsigned CHIEN_PAR = 90
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     load_s0,
-    input logic                     is_short_s0,
-    input logic     [GROUP_W-1:0]   k_groups_s0,
-    input gf_t      [BCH_T_MAX:0]   locator_s0,
-    input logic     [BCH_T_W-1:0]   length_s0,
-    input logic                     length_over_t_s0
+    input logic               clk,
+    input logic               rst_n,
+    input logic               load_s0,
+    input logic               is_short_s0,
+    input logic [GROUP_W-1:0] k_groups_s0,
+    input gf_t  [BCH_T_MAX:0] locator_s0,
+    input logic [BCH_T_W-1:0] length_s0,
+    input logic               length_over_t_s0
 );
 
   typedef struct packed {

@@ -19,7 +19,7 @@ module tb_cellin #(
   logic sat_rst_n;
 
   // the core clock can be held low to let the port overrun the crossing
-  bit core_clock_run = 1'b1;
+  bit   core_clock_run = 1'b1;
 
   always #(CORE_PERIOD / 2) clk = core_clock_run && !clk;
   always #(SAT_PERIOD / 2) sat_clk = !sat_clk;
@@ -637,7 +637,8 @@ module tb_cellin #(
     expect_quiet();
     for (int s = 0; s < STREAMS; s++) begin
       if (next_index_out[s] != INDEX_W'(next_index[s])) begin
-        error($sformatf("stream %0d next index %0d, expected %0d", s, next_index_out[s], next_index[s]));
+        error($sformatf(
+              "stream %0d next index %0d, expected %0d", s, next_index_out[s], next_index[s]));
       end
     end
     if (test_errors == 0) begin

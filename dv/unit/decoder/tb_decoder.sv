@@ -102,48 +102,48 @@ module tb_decoder
   logic [CIRC_SIZE-1:0] ldpc_pool_hd_data;
 
   mgz_seq #(
-    .LANES(LANES)
+      .LANES(LANES)
   ) u_seq (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .pool_seq_valid        (pool_seq_valid),
-    .pool_seq_frame        (pool_seq_frame),
-    .seq_pool_ready        (seq_pool_ready),
-    .pool_seq_slot_free    (pool_seq_slot_free),
-    .seq_pool_ft_valid     (seq_pool_ft_valid),
-    .seq_pool_ft_subslot   (seq_pool_ft_subslot),
-    .seq_pool_ft_group     (seq_pool_ft_group),
-    .seq_pool_decoded_valid(seq_pool_decoded_valid),
-    .seq_pool_decoded      (seq_pool_decoded),
-    .seq_regs_desc_rd_valid(seq_regs_desc_rd_valid),
-    .seq_regs_desc_rd_addr (seq_regs_desc_rd_addr),
-    .regs_seq_desc_rd_data (regs_seq_desc_rd_data),
-    .seq_regs_evt          (seq_regs_evt),
-    .seq_regs_err          (seq_regs_err),
-    .seq_regs_idle         (seq_regs_idle),
-    .seq_ldpc_issue_valid  (seq_ldpc_issue_valid),
-    .seq_ldpc_issue        (seq_ldpc_issue),
-    .seq_ldpc_squash       (seq_ldpc_squash),
-    .ldpc_seq_wb_valid     (ldpc_seq_wb_valid),
-    .ldpc_seq_wb           (ldpc_seq_wb)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pool_seq_valid        (pool_seq_valid),
+      .pool_seq_frame        (pool_seq_frame),
+      .seq_pool_ready        (seq_pool_ready),
+      .pool_seq_slot_free    (pool_seq_slot_free),
+      .seq_pool_ft_valid     (seq_pool_ft_valid),
+      .seq_pool_ft_subslot   (seq_pool_ft_subslot),
+      .seq_pool_ft_group     (seq_pool_ft_group),
+      .seq_pool_decoded_valid(seq_pool_decoded_valid),
+      .seq_pool_decoded      (seq_pool_decoded),
+      .seq_regs_desc_rd_valid(seq_regs_desc_rd_valid),
+      .seq_regs_desc_rd_addr (seq_regs_desc_rd_addr),
+      .regs_seq_desc_rd_data (regs_seq_desc_rd_data),
+      .seq_regs_evt          (seq_regs_evt),
+      .seq_regs_err          (seq_regs_err),
+      .seq_regs_idle         (seq_regs_idle),
+      .seq_ldpc_issue_valid  (seq_ldpc_issue_valid),
+      .seq_ldpc_issue        (seq_ldpc_issue),
+      .seq_ldpc_squash       (seq_ldpc_squash),
+      .ldpc_seq_wb_valid     (ldpc_seq_wb_valid),
+      .ldpc_seq_wb           (ldpc_seq_wb)
   );
 
   mgz_ldpc #(
-    .LANES(LANES)
+      .LANES(LANES)
   ) u_ldpc (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .seq_ldpc_issue_valid(seq_ldpc_issue_valid),
-    .seq_ldpc_issue      (seq_ldpc_issue),
-    .seq_ldpc_squash     (seq_ldpc_squash),
-    .pool_ldpc_ft_data   (pool_ldpc_ft_data),
-    .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
-    .ldpc_seq_wb         (ldpc_seq_wb),
-    .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
-    .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
-    .ldpc_pool_hd_group  (ldpc_pool_hd_group),
-    .ldpc_pool_hd_mask   (ldpc_pool_hd_mask),
-    .ldpc_pool_hd_data   (ldpc_pool_hd_data)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_ldpc_issue_valid(seq_ldpc_issue_valid),
+      .seq_ldpc_issue      (seq_ldpc_issue),
+      .seq_ldpc_squash     (seq_ldpc_squash),
+      .pool_ldpc_ft_data   (pool_ldpc_ft_data),
+      .ldpc_seq_wb_valid   (ldpc_seq_wb_valid),
+      .ldpc_seq_wb         (ldpc_seq_wb),
+      .ldpc_pool_hd_valid  (ldpc_pool_hd_valid),
+      .ldpc_pool_hd_subslot(ldpc_pool_hd_subslot),
+      .ldpc_pool_hd_group  (ldpc_pool_hd_group),
+      .ldpc_pool_hd_mask   (ldpc_pool_hd_mask),
+      .ldpc_pool_hd_data   (ldpc_pool_hd_data)
   );
 
   // descriptor store model: data two cycles after the address, never refused
@@ -349,10 +349,10 @@ module tb_decoder
   endtask
 
   task automatic check_frame(input mgz_decoded_t decoded);
-    int   frame;
-    int   groups;
-    int   bad_groups;
-    int   expect_cover;
+    int frame;
+    int groups;
+    int bad_groups;
+    int expect_cover;
     longint switch_gap;
     logic ok;
     frame = slot_frame[int'(decoded.subslot)];
@@ -527,9 +527,9 @@ module tb_decoder
   bit reset_fired;
 
   always @(posedge clk) begin
-    if (rst_n && !reset_fired && probe_front < frames && u_seq.front_valid_q &&
-        (field(probe_front, WORD_FLAGS) & FLAG_RESET) != 0 &&
-        issues[probe_front] >= RESET_AFTER_ISSUES) begin
+    if (rst_n && !reset_fired && probe_front < frames && u_seq.front_valid_q && (field(
+            probe_front, WORD_FLAGS
+        ) & FLAG_RESET) != 0 && issues[probe_front] >= RESET_AFTER_ISSUES) begin
       reset_request <= 1'b1;
     end
   end

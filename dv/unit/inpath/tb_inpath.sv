@@ -230,7 +230,9 @@ module tb_inpath;
         stalled_cells++;
       end
       if (!cellin_demap_valid || demap_cellin_ready || !rst_n) begin
-        if (beat_index < drive_limit && gap_before.exists(beat_index) && gap_done != beat_index + 1) begin
+        if (beat_index < drive_limit && gap_before.exists(
+                beat_index
+            ) && gap_done != beat_index + 1) begin
           if (gap_left == 0) begin
             gap_left <= gap_before[beat_index];
           end else if (gap_left == 1) begin
@@ -548,21 +550,26 @@ module tb_inpath;
     // at full pool rate the column-row unit never holds a cell, even where a
     // queue in front of the bit deinterleaver hides the cycle from the port
     if (no_stall != 0 && stall_column != 0) begin
-      fail($sformatf("%0d cycles with a cell held by the column-row unit at full pool rate",
-                     stall_column));
+      fail($sformatf(
+           "%0d cycles with a cell held by the column-row unit at full pool rate", stall_column));
     end
     // the runs that exist to reach a guard fail when it was never reached
     if (expect_stall[0] && stall_hazard == 0) fail("the parity band guard was never reached");
-    if (expect_stall[1] && stall_column == 0) fail("the column-row slot-full stall was never reached");
+    if (expect_stall[1] && stall_column == 0)
+      fail("the column-row slot-full stall was never reached");
     if (expect_stall[2] && stall_header == 0) fail("no header waited for the lane's last cells");
     if (expect_stall[3] && stall_setup == 0) fail("no close waited for the column setup");
-    if (expect_stall[4] && flush_at_start == 0) fail("no close flushed a part word at a frame start");
+    if (expect_stall[4] && flush_at_start == 0)
+      fail("no close flushed a part word at a frame start");
     if (expect_stall[5] && stall_close == 0) fail("no close waited for the lane's previous close");
-    if (expect_stall[6] && drain_before_parity == 0) fail("no drain ended before the next frame's first parity llr");
-    $display("bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d, header %0d, setup %0d",
-             stall_queue, stall_hazard, stall_close, stall_column, stall_header, stall_setup);
-    $display("parity part-word flushes at a frame start %0d, closes with own words waiting %0d, queue peak %0d words, drains ending before the next frame's parity %0d",
-             flush_at_start, own_at_close, wait_peak, drain_before_parity);
+    if (expect_stall[6] && drain_before_parity == 0)
+      fail("no drain ended before the next frame's first parity llr");
+    $display(
+        "bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d, header %0d, setup %0d",
+        stall_queue, stall_hazard, stall_close, stall_column, stall_header, stall_setup);
+    $display(
+        "parity part-word flushes at a frame start %0d, closes with own words waiting %0d, queue peak %0d words, drains ending before the next frame's parity %0d",
+        flush_at_start, own_at_close, wait_peak, drain_before_parity);
     $display(
         "%s: %0d beats, %0d llr beats and %0d chunks checked, %0d stalled cell cycles, %0d cycles",
         vector_dir, beats.size(), llr_beats_checked, chunks_checked, stalled_cells, cycle);

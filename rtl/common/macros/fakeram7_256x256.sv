@@ -2,10 +2,10 @@
 // after a read, so a write or an idle cycle leaves rd_out unknown, and an
 // unknown enable or address spoils the whole array
 module fakeram7_256x256 (
-    input  logic        clk,
-    input  logic        ce_in,
-    input  logic        we_in,
-    input  logic [ 7:0] addr_in,
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
     input  logic [255:0] wd_in,
     output logic [255:0] rd_out
 );

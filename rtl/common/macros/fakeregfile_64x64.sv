@@ -28,8 +28,11 @@ module fakeregfile_64x64 (
 
   // read
   always_ff @(posedge rclk) begin
-    if (ren_in === 1'b1 && !$isunknown(raddr_in) && !(wen_in !== 1'b0 && waddr_in === raddr_in)
-        && !(wen_in !== 1'b0 && $isunknown(waddr_in))) begin
+    if (ren_in === 1'b1 && !$isunknown(
+            raddr_in
+        ) && !(wen_in !== 1'b0 && waddr_in === raddr_in) && !(wen_in !== 1'b0 && $isunknown(
+            waddr_in
+        ))) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= 'x;
