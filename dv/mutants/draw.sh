@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
 # draws mutant lines once with shuf and appends them to mutants.tsv; rows are
-# never rewritten, later draws only add rows
+# never rewritten, later draws only add rows. With units named after the seed,
+# each of them gets count rows of its own, taken from its files in turn.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 count=${1:-30}
 seed=${2:-megrez}
+shift 2 || true
+only_units=("$@")
 
 declare -A unit_test=(
   [regs]=sim-regs [cellin]=sim-cellin [demap]=sim-inpath [bitdi]=sim-inpath
@@ -18,7 +21,9 @@ control_re='valid|ready|state|count|cnt|_en|enable|last|full|empty|busy|idle|gra
 # candidate lines: logic lines of the units' synthesis sources holding one of
 # the operators below
 candidates() {
-  for unit in "${!unit_test[@]}"; do
+  local units=("${only_units[@]}")
+  [ "${#units[@]}" -gt 0 ] || units=("${!unit_test[@]}")
+  for unit in "${units[@]}"; do
     for file in rtl/"$unit"/*.sv; do
       case "$file" in *_chk.sv) continue ;; esac
       grep -nE '(==|!=|&&|\|\||<=|>=| < | > | \+ 1|1.b[01]|!)' "$file" |
@@ -47,16 +52,24 @@ pick_fault() {
 # ids continue from the highest one, since a row whose line is gone leaves
 next=$(($(sed -nE 's/^M0*([0-9]+)\t.*/\1/p' "$table" | sort -n | tail -n 1) + 1))
 
-all=$(candidates | sort)
+# lines already in the table are not drawn again
+all=$(comm -23 <(candidates | sort) <(awk -F'\t' '$1 ~ /^M/ { print $2 "\t" $3 "\t" $4 }' "$table" | sort))
 ctrl=$(while IFS=$'\t' read -r unit file line; do
   if sed -n "${line}p" "$file" | grep -qE "$control_re"; then printf '%s\t%s\t%s\n' "$unit" "$file" "$line"; fi
 done <<<"$all")
 data=$(comm -23 <(echo "$all") <(echo "$ctrl"))
 
+# round robin over the files of the shuffled pool, so that a unit's rows
+# spread over its files
+spread() {
+  awk -F'\t' '{ print (seen[$2]++) "\t" NR "\t" $0 }' | sort -t$'\t' -k1,1n -k2,2n | cut -f3-
+}
+
 # shuffles the whole pool once and keeps the first n lines that take a fault
 draw() {
   local class=$1 n=$2 pool=$3
-  shuf --random-source=<(yes "$seed-$class") <<<"$pool" |
+  [ -n "$pool" ] || return 0
+  shuf --random-source=<(yes "$seed-$class") <<<"$pool" | spread |
     while IFS=$'\t' read -r unit file line; do
       [ "$n" -gt 0 ] || break
       old=$(sed -n "${line}p" "$file" | sed -E 's/^\s+//')
@@ -70,8 +83,15 @@ draw() {
 }
 
 {
-  draw control $((count / 2)) "$ctrl"
-  draw data $((count - count / 2)) "$data"
+  if [ "${#only_units[@]}" -eq 0 ]; then
+    draw control $((count / 2)) "$ctrl"
+    draw data $((count - count / 2)) "$data"
+  else
+    for unit in "${only_units[@]}"; do
+      draw control $((count / 2)) "$(grep -P "^$unit\t" <<<"$ctrl" || true)"
+      draw data $((count - count / 2)) "$(grep -P "^$unit\t" <<<"$data" || true)"
+    done
+  fi
 } | while IFS= read -r row; do
   printf 'M%02d\t%s\n' "$next" "$row"
   next=$((next + 1))
