@@ -8,9 +8,14 @@ PNR_CORES ?= 3
 PNR_SYNTH_THREADS ?= 2
 PNR_EQ_WALL_S ?= 3600
 PNR_EQ_THREADS ?= 2
-# smallest first; the whole small build is the largest run
-PNR_UNITS := out seq cellin pool regs demap bch bitdi ldpc
-PNR_RUNS := $(PNR_UNITS) small
+# runs that make pnr starts side by side; the whole small build needs up
+# to 13 GB of memory, the LDPC core about half that
+PNR_JOBS ?= 2
+# PNR_KEEP_DATABASES=1 keeps every stage's database of a run
+PNR_KEEP_DATABASES ?= 0
+# longest first, so that the short runs fill in beside them
+PNR_UNITS := ldpc bitdi pool bch regs demap cellin seq out
+PNR_RUNS := small $(PNR_UNITS)
 
 pnr_top = $(if $(filter small,$(1)),mgz_top,mgz_$(1))
 pnr_list = $(if $(filter small,$(1)),rtl/mgz_small.f,rtl/mgz_large.f)
@@ -61,6 +66,11 @@ $(addprefix pnr-layout-,$(PNR_RUNS)): pnr-layout-%: pnr-check-platform
 	@echo "layout of $* done $$(date -u +%H:%M:%S)"
 	@$(PYTHON) syn/pnr_report.py $*=$(PNR_DIR)/$*/flow >$(PNR_DIR)/$*/figures.txt; \
 		rc=$$?; cat $(PNR_DIR)/$*/figures.txt; [ $$rc -eq 0 ]
+	@# the stage databases go once the figures are read; reports, logs and the
+	@# routed netlist stay
+	@if [ "$(PNR_KEEP_DATABASES)" != 1 ]; then \
+	  find $(PNR_DIR)/$*/flow \( -name '*.odb' -o -name '*.gds' -o -name '*.def' -o -name '*.spef' \) -delete; \
+	  echo "stage databases of $* removed, $$(du -sh $(PNR_DIR)/$* | cut -f1) left"; fi
 
 # the routed netlist against the RTL, macros compared at their pins; the
 # checker wants its inputs one folder below the folder that it runs in
@@ -92,15 +102,19 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 		| sed 's/^/reference finding, x taken as any value: /' || true
 	@cd $(PNR_DIR)/$*/eq && $(EQCHECK) --config job.yaml >eq.log 2>&1; rc=$$?; \
 		grep -E 'Verdict' eq.log | tail -n 1; \
-		echo "equivalence $*: exit $$rc"; [ $$rc -eq 0 ]
+		echo "equivalence $*: exit $$rc"; rm -rf in/stages; [ $$rc -eq 0 ]
 
-# every run in turn, then one table; a run that fails is listed and fails
-# the target
+# PNR_JOBS runs at a time, each with its log in build/pnr/<run>.log, then one
+# table; a run that fails is listed and fails the target
+.PHONY: $(addprefix pnr-logged-,$(PNR_RUNS))
+$(addprefix pnr-logged-,$(PNR_RUNS)): pnr-logged-%:
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) --no-print-directory pnr-$* >$(PNR_DIR)/$*.log 2>&1; rc=$$?; \
+	echo "run $*: exit $$rc $$(date -u +%H:%M:%S), see $(PNR_DIR)/$*.log"; [ $$rc -eq 0 ]
+
 pnr:
 	@failed=0; \
-	for run in $(PNR_RUNS); do \
-	  $(MAKE) --no-print-directory pnr-$$run || failed=1; \
-	done; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-logged-,$(PNR_RUNS)) || failed=1; \
 	$(PYTHON) syn/pnr_report.py $(foreach run,$(PNR_RUNS),$(run)=$(PNR_DIR)/$(run)/flow) \
 		>$(PNR_DIR)/summary.txt || failed=1; \
 	cat $(PNR_DIR)/summary.txt; \

@@ -83,13 +83,18 @@ synth-units:
 	cat $(SYNTH_DIR)/units.txt; \
 	[ $$failed -eq 0 ]
 
-# the whole large build, then every unit
+# both whole builds and every unit, SYNTH_JOBS at a time with
+# SYNTH_JOB_THREADS each
+SYNTH_JOBS ?= 3
+SYNTH_JOB_THREADS ?= 2
+
 synth:
+	@mkdir -p $(SYNTH_DIR)
 	@failed=0; \
-	for name in top $(SYNTH_UNITS); do \
-	  $(MAKE) --no-print-directory synth-$$name >/dev/null 2>&1 || failed=1; \
-	done; \
-	$(PYTHON) tools/synth_summary.py $(foreach u,top $(SYNTH_UNITS),$(u)=$(SYNTH_DIR)/$(u)/synth.log) \
+	$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) SYNTH_THREADS=$(SYNTH_JOB_THREADS) \
+		$(addprefix synth-,top top-small $(SYNTH_UNITS)) >$(SYNTH_DIR)/runs.log 2>&1 || failed=1; \
+	$(PYTHON) tools/synth_summary.py top=$(SYNTH_DIR)/top/synth.log small=$(SYNTH_DIR)/small/top/synth.log \
+		$(foreach u,$(SYNTH_UNITS),$(u)=$(SYNTH_DIR)/$(u)/synth.log) \
 		>$(SYNTH_DIR)/summary.txt || failed=1; \
 	cat $(SYNTH_DIR)/summary.txt; \
 	[ $$failed -eq 0 ]
