@@ -8,9 +8,10 @@ PNR_CORES ?= 3
 PNR_SYNTH_THREADS ?= 2
 PNR_EQ_WALL_S ?= 3600
 PNR_EQ_THREADS ?= 2
-# runs that make pnr starts side by side; the whole small build needs up
-# to 13 GB of memory, the LDPC core about half that
-PNR_JOBS ?= 2
+# make pnr lays out the whole small build alone on PNR_SMALL_CORES, because
+# it needs up to 13 GB of memory, then PNR_JOBS units side by side
+PNR_SMALL_CORES ?= 6
+PNR_JOBS ?= 3
 # PNR_KEEP_DATABASES=1 keeps every stage's database of a run
 PNR_KEEP_DATABASES ?= 0
 # longest first, so that the short runs fill in beside them
@@ -104,8 +105,8 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 		grep -E 'Verdict' eq.log | tail -n 1; \
 		echo "equivalence $*: exit $$rc"; rm -rf in/stages; [ $$rc -eq 0 ]
 
-# PNR_JOBS runs at a time, each with its log in build/pnr/<run>.log, then one
-# table; a run that fails is listed and fails the target
+# each run with its log in build/pnr/<run>.log, then one table; a run that
+# fails is listed and fails the target
 .PHONY: $(addprefix pnr-logged-,$(PNR_RUNS))
 $(addprefix pnr-logged-,$(PNR_RUNS)): pnr-logged-%:
 	@mkdir -p $(PNR_DIR)
@@ -114,7 +115,8 @@ $(addprefix pnr-logged-,$(PNR_RUNS)): pnr-logged-%:
 
 pnr:
 	@failed=0; \
-	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-logged-,$(PNR_RUNS)) || failed=1; \
+	$(MAKE) --no-print-directory pnr-logged-small PNR_CORES=$(PNR_SMALL_CORES) || failed=1; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-logged-,$(PNR_UNITS)) || failed=1; \
 	$(PYTHON) syn/pnr_report.py $(foreach run,$(PNR_RUNS),$(run)=$(PNR_DIR)/$(run)/flow) \
 		>$(PNR_DIR)/summary.txt || failed=1; \
 	cat $(PNR_DIR)/summary.txt; \
