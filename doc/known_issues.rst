@@ -43,6 +43,9 @@ design, so no test can catch it.
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
 
+No mutant of the sequencer, the demapper or the register block survives
+(``make mutants MUTANT_UNITS="seq demap regs"``, 13 of 13 killed).
+
 One mutant (M30) is waived on a written argument. The proofs are SymbiYosys
 miters, not eqy or mcy runs, because eqy matches the two designs' state and
 cuts its partitions there, which no reset-value mutant survives, and with

@@ -137,6 +137,30 @@ left the table and M31 was drawn in its place (``dv/mutants/draw.sh 1
 megrez-replacement``). Rows whose line only moved keep their fault, and the
 runner finds the line by its unique text.
 
+The demapper's M38 inverted the test for the first level of its minimum
+trees, so that level took the branch of the later levels and read a level 0
+that does not exist (``g_level[0].min_q``). Neither simulator builds it, so
+its row left the table and M49 was drawn in its place (``dv/mutants/draw.sh
+1 megrez-replacement demap``).
+
+``make mutants MUTANT_UNITS="seq demap regs"`` runs the rows of the
+sequencer, the demapper and the register block. In its last run every one of
+them was killed, with two mutants at a time in 63 seconds of wall time.
+
+==============  ====  ======  ==================  ======  =================
+unit            rows  killed  proved equivalent   waived  test
+==============  ====  ======  ==================  ======  =================
+sequencer       4     4       0                   0       ``sim-decoder``
+demapper        4     4       0                   0       ``sim-inpath``
+register block  5     5       0                   0       ``sim-regs``
+==============  ====  ======  ==================  ======  =================
+
+The sequencer's M33, M34 and M35 and the register block's M42 stop frames or
+accesses from completing, and the bench's cycle watchdog fails them. The
+others fail on outputs that differ from the expected values of their bench
+(decoded frames and their reports, demapper beats, and register and
+descriptor reads and responses).
+
 A mutant that no test can catch is proved equivalent instead. ``make
 mutants-equiv`` puts the mutated copy of the unit beside the original in one
 miter, resets both together, leaves every input free and proves with
