@@ -73,8 +73,18 @@ package mgz_pkg;
 
   // register side
   localparam int unsigned REG_ADDR_W = 20;
+  localparam int unsigned VERSION_FIELD_W = 8;
   localparam int unsigned TBL_RD_LATENCY = 2;
   localparam int unsigned DESC_RD_LATENCY = 2;
+
+  // release of the block, read in the VERSION register
+  typedef struct packed {
+    logic [VERSION_FIELD_W-1:0] major;
+    logic [VERSION_FIELD_W-1:0] minor;
+    logic [VERSION_FIELD_W-1:0] patch;
+  } mgz_version_t;
+
+  localparam mgz_version_t RELEASE_VERSION = '{major: 8'd1, minor: 8'd0, patch: 8'd0};
 
   // memory side
   localparam int unsigned AXI_ADDR_W = 40;

@@ -297,6 +297,7 @@ module mgz_regs
       GLB_ERR_CAUSE: global_rdata[ERR_CAUSES-1:0] = err_cause_q;
       GLB_ERR_ENABLE: global_rdata[ERR_CAUSES-1:0] = err_enable_q;
       GLB_REFUSED_WRITES: global_rdata = refused_writes_q;
+      GLB_VERSION: global_rdata = 32'(RELEASE_VERSION);
       GLB_CODE_ACTIVE: global_rdata = bank_regs_code_active;
       GLB_TABLE_ACTIVE: global_rdata = bank_regs_table_active;
       GLB_SAT_GAP_TIMEOUT: global_rdata[GAP_TIMEOUT_W-1:0] = sat_gap_timeout_q;

@@ -52,6 +52,7 @@ package mgz_regs_pkg;
   localparam logic [7:0] GLB_ERR_CAUSE = 8'h10;
   localparam logic [7:0] GLB_ERR_ENABLE = 8'h14;
   localparam logic [7:0] GLB_REFUSED_WRITES = 8'h18;
+  localparam logic [7:0] GLB_VERSION = 8'h1C;
   localparam logic [7:0] GLB_CODE_COMMIT = 8'h20;
   localparam logic [7:0] GLB_TABLE_COMMIT = 8'h24;
   localparam logic [7:0] GLB_CODE_ACTIVE = 8'h28;
@@ -130,8 +131,8 @@ package mgz_regs_pkg;
     logic mapped;
     case (offset)
       GLB_ID, GLB_BUILD, GLB_CTRL, GLB_STATUS, GLB_ERR_CAUSE, GLB_ERR_ENABLE, GLB_REFUSED_WRITES,
-      GLB_CODE_COMMIT, GLB_TABLE_COMMIT, GLB_CODE_ACTIVE, GLB_TABLE_ACTIVE, GLB_SAT_GAP_TIMEOUT,
-      GLB_RB_SELECT, GLB_RB_DATA:
+      GLB_VERSION, GLB_CODE_COMMIT, GLB_TABLE_COMMIT, GLB_CODE_ACTIVE, GLB_TABLE_ACTIVE,
+      GLB_SAT_GAP_TIMEOUT, GLB_RB_SELECT, GLB_RB_DATA:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
