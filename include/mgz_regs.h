@@ -13,6 +13,7 @@
 #define MGZ_ERR_CAUSE               0x00010u
 #define MGZ_ERR_ENABLE              0x00014u
 #define MGZ_REFUSED_WRITES          0x00018u
+#define MGZ_VERSION                 0x0001Cu
 #define MGZ_CODE_COMMIT             0x00020u
 #define MGZ_TABLE_COMMIT            0x00024u
 #define MGZ_CODE_ACTIVE             0x00028u
@@ -22,6 +23,7 @@
 #define MGZ_RB_DATA                 0x00044u
 
 #define MGZ_ID_VALUE                0x4D475A01u
+#define MGZ_VERSION_VALUE           0x00010000u
 
 #define MGZ_BUILD_LANES_SHIFT       0u
 #define MGZ_BUILD_LANES_MASK        0x0000FFFFu
@@ -31,6 +33,13 @@
 #define MGZ_BUILD_SLOTS_MASK        0x00F00000u
 #define MGZ_BUILD_CHIEN_PAR_SHIFT   24u
 #define MGZ_BUILD_CHIEN_PAR_MASK    0xFF000000u
+
+#define MGZ_VERSION_PATCH_SHIFT     0u
+#define MGZ_VERSION_PATCH_MASK      0x000000FFu
+#define MGZ_VERSION_MINOR_SHIFT     8u
+#define MGZ_VERSION_MINOR_MASK      0x0000FF00u
+#define MGZ_VERSION_MAJOR_SHIFT     16u
+#define MGZ_VERSION_MAJOR_MASK      0x00FF0000u
 
 #define MGZ_CTRL_ENABLE_SHIFT       0u
 #define MGZ_CTRL_ENABLE_MASK        0x00000001u
