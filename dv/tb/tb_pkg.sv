@@ -14,6 +14,7 @@ package tb_pkg;
   localparam int unsigned REG_ERR_CAUSE = 'h010;
   localparam int unsigned REG_ERR_ENABLE = 'h014;
   localparam int unsigned REG_REFUSED_WRITES = 'h018;
+  localparam int unsigned REG_VERSION = 'h01C;
   localparam int unsigned REG_CODE_COMMIT = 'h020;
   localparam int unsigned REG_TABLE_COMMIT = 'h024;
   localparam int unsigned REG_CODE_ACTIVE = 'h028;
@@ -23,6 +24,7 @@ package tb_pkg;
   localparam int unsigned REG_RB_DATA = 'h044;
 
   localparam logic [31:0] ID_VALUE = 32'h4D47_5A01;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // error cause bits
   localparam int unsigned ERRB_REFUSED_WRITE = 0;
