@@ -159,6 +159,9 @@ These do not fail a test today.
   wrappers only, so the macro models are simulated in the whole design by
   the four tests of ``make test-top-macros`` and ``make
   test-top-macros-large`` alone.
+- No make target compiles or reads ``include/mgz_regs.h``. The benches type
+  the register map in from :doc:`interface`, so the header's offsets, masks
+  and release value (``MGZ_VERSION_VALUE``) are not checked against it.
 
 Missed targets
 --------------
