@@ -99,7 +99,7 @@ module mgz_bitdi
   logic [SUBSLOT_W-1:0] closer_subslot[LANES_IN];
   logic [LANES_IN-1:0] colrow_holds;
   closer_t close_entry;
-  // the plan's band field is read by the bound checker only
+  // the plan's band field and parity write bit are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   plan_t plan_s1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -422,11 +422,20 @@ module mgz_bitdi
     plan_next.par_band_last = par_band_last_s0;
   end
 
+  // Each lane's parity write is decoded into a register of its own. A valid
+  // bit shared by both lanes, with a lane compare behind it, was too slow as
+  // the enable of every bit of the row store's staging and completed words.
+  logic [LANES_IN-1:0] plan_parity_s1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_valid_s1 <= 1'b0;
+      plan_valid_s1  <= 1'b0;
+      plan_parity_s1 <= '0;
     end else begin
       plan_valid_s1 <= plan_valid_next;
+      for (int l = 0; l < LANES_IN; l++) begin
+        plan_parity_s1[l] <= plan_valid_next && strided_s0 && lane_s0 == mgz_lane_e'(l);
+      end
     end
   end
 
@@ -549,7 +558,7 @@ module mgz_bitdi
         .frame_subslot(cfg_q[l].subslot),
         .k_groups     (cfg_q[l].k_groups),
         .parity_groups(parity_groups),
-        .seq_write    (plan_valid_s1 && plan_s1.par_write && plan_s1.lane == mgz_lane_e'(l)),
+        .seq_write    (plan_parity_s1[l]),
         .seq_first    (plan_s1.par_first),
         .seq_count    (plan_s1.par_count),
         .seq_llrs     (plan_s1.par_llrs),

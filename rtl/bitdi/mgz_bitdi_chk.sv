@@ -26,8 +26,14 @@ module mgz_bitdi_chk
     input logic in_valid,
     input logic [1:0] out_count_0,
     input logic [1:0] out_count_1,
-    input logic [1:0] slot_overrun
+    input logic [1:0] slot_overrun,
+    input logic [1:0] plan_parity,
+    input logic [1:0] plan_parity_decoded
 );
+
+  // per-lane parity write register against the plan it was decoded from
+  assert property (@(posedge clk) disable iff (!rst_n) plan_parity == plan_parity_decoded)
+  else $error("parity write register disagrees with the plan");
 
   // pool handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,5 +163,10 @@ bind mgz_bitdi mgz_bitdi_chk #(
           || (g_colrow[0].u_colrow.column_write & ~g_colrow[0].u_colrow.column_chunk_end
           & (g_colrow[0].u_colrow.column_run_end | g_colrow[0].u_colrow.column_final)
           & g_colrow[0].u_colrow.end_slot_valid_q & g_colrow[0].u_colrow.slot_valid_q) != '0
+    }),
+    .plan_parity(plan_parity_s1),
+    .plan_parity_decoded({
+      plan_valid_s1 && plan_s1.par_write && plan_s1.lane == mgz_pkg::mgz_lane_e'(1),
+      plan_valid_s1 && plan_s1.par_write && plan_s1.lane == mgz_pkg::mgz_lane_e'(0)
     })
 );
