@@ -150,6 +150,11 @@ full or when its lane ends. At most two words are completed by one beat: word
 starts word 0 of the next lane and cannot complete it, because a beat has at
 most 12 LLRs and at most ``Q`` of them.
 
+In sequential mode each lane's writer takes its write enable from a register
+of its own, decoded from the beat's lane in the stage before. The enable
+reaches every bit of the staging and completed words, and a valid bit shared
+by both lanes, with a lane compare behind it, was too slow at that fan-out.
+
 Each stream has two banks, and word ``k`` of lane ``n`` lies in bank
 ``(n + k) mod 2`` at address ``s * 144 + (n mod 24) * 6 + floor(k / 2)`` for
 band slot ``s``. Two words that complete together are consecutive words of

@@ -57,6 +57,12 @@ k-induction as well.
 Each mutated line of M07, M19, M21 and M26 is redundant logic, and none is
 removed to make its row disappear.
 
+Two mutants of the bit deinterleaver also survive their bench, ``make
+sim-inpath``, and have not been shown equivalent, so ``make mutants
+MUTANT_UNITS=bitdi`` fails on them. M47 leaves the row store's staging word
+valid after the close's flush, and M48 lets the column setup take a demux
+index equal to the column count.
+
 Weaknesses found by probes
 --------------------------
 
@@ -192,25 +198,32 @@ Missed targets
   bench's coverage build, one C++ file of which compiles for about 15
   minutes.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block (whole large build +4 ps, ``make
-  synth-top``; whole small build +11 ps, ``make synth-top-small``; the
+  estimate of the laid-out block (whole large build +47 ps, ``make
+  synth-top``; whole small build +13 ps, ``make synth-top-small``; the
   README lists every unit), and every unit that was laid out meets it at
   both corners after routing (README, Layout). With ideal clocks and no
-  repair the bit deinterleaver misses by 26 ps alone (``make synth-bitdi``)
-  and the whole builds by 444 ps (large) and 260 ps (small), all on the same
-  path, from the sequential plan register (``plan_valid_s1``) into the
-  parity row store's staging word (``stage_data_q``), a subtract, an add and
-  a shift behind a high-fanout enable. Computing the remaining groups a
-  stage early made the unit's figure worse (-97 ps) and was taken back. The
-  boundary store merge, now in match, lookup and update stages, keeps
-  366 ps. The other units meet the ideal clock, the BCH decoder with 226 ps
-  (``make synth-bch``) and the sequencer with 137 ps (``make synth-seq``)
-  and 71 ps at 90 lanes (``make synth-seq-small``). The ideal-clock figures
-  of one unit moved by up to 100 ps between runs of nearly the same RTL,
-  and the BCH decoder's went from +176 ps to -108 ps when only its list
-  read enable changed (before its pending-root loop was pipelined), so
-  margins of this size are not firm. At the estimate the pool keeps only
-  3 ps and the bit deinterleaver 5 ps.
+  repair the bit deinterleaver meets it alone with 72 ps (``make
+  synth-bitdi``), but the whole builds miss by 109 ps (large) and 243 ps
+  (small). The small build misses on the bit deinterleaver's path from the
+  sequential plan register (``plan_s1``) into the parity row store's
+  staging word (``stage_data_q``), a subtract, an add and a shift behind
+  plan bits that fan out to both lanes' writers.
+  The large build misses in the output unit, from ``last_stream_q[1]`` to
+  ``last_stream_q[0]``, and its worst path into the bit deinterleaver keeps
+  88 ps (``make synth-top-paths PATH_UNITS=u_bitdi``, on the netlist of
+  ``make synth-top``). Each lane's sequential parity write has an enable
+  register of its own, decoded a stage earlier, which took the plan's valid
+  bit off this path. Computing the remaining groups a stage early made the
+  unit's figure worse (-97 ps) and was taken back. The boundary store merge,
+  now in match, lookup and update stages, keeps 366 ps. The other units meet
+  the ideal clock, the BCH decoder with 226 ps (``make synth-bch``) and the
+  sequencer with 137 ps (``make synth-seq``) and 71 ps at 90 lanes (``make
+  synth-seq-small``). The ideal-clock figures of one unit moved by up to
+  100 ps between runs of nearly the same RTL, and the BCH decoder's went
+  from +176 ps to -108 ps when only its list read enable changed (before
+  its pending-root loop was pipelined), so margins of this size are not
+  firm. At the estimate the pool keeps only 3 ps and the bit deinterleaver
+  9 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

@@ -112,10 +112,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames, column-row frames back to back | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +4 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +11 ps | `make synth-top-small` |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -444 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -260 ps (same path) | `make synth-top-small` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +47 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +13 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -109 ps (output unit, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -243 ps (bit deinterleaver parity staging) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers and macro models excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
@@ -129,20 +129,21 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,144 | 15,595 | 53,040 (41,508) | +12 | +38 | `make synth-regs` |
 | cell input | 15,978 | 3,449 | 17,513 (15,135) | +35 | +149 | `make synth-cellin` |
 | demapper | 107,242 | 20,871 | 15,193 | +31 | +57 | `make synth-demap` |
-| bit deinterleaver | 228,646 | 56,090 | 52,917 (19,722) | +5 | -26 | `make synth-bitdi` |
+| bit deinterleaver | 228,813 | 56,092 | 52,953 (19,722) | +9 | +72 | `make synth-bitdi` |
 | pool | 102,048 | 25,361 | 233,919 (218,775) | +3 | +98 | `make synth-pool` |
 | sequencer | 11,531 | 2,328 | 1,787 | +21 | +137 | `make synth-seq` |
 | LDPC core | 460,251 | 78,991 | 199,769 (137,200) | +13 | +208 | `make synth-ldpc` |
 | BCH decoder | 179,812 | 9,821 | 24,538 | +64 | +226 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
-| whole large build | 1,167,582 | 214,060 | 598,517 (432,340) | +4 | -444 | `make synth-top` |
-| whole small build | 727,347 | 143,622 | 418,669 (313,715) | +11 | -260 | `make synth-top-small` |
+| whole large build | 1,169,263 | 214,061 | 598,697 (432,340) | +47 | -109 | `make synth-top` |
+| whole small build | 723,387 | 143,623 | 418,569 (313,715) | +13 | -243 | `make synth-top-small` |
 
 Every figure above comes from one run of the final RTL with the constraints of
 `syn/mgz.sdc`, in which port delays count from a virtual clock at the
-registers. Both whole builds miss with ideal clocks on the bit
-deinterleaver's path from its sequential plan register into the parity row
-store's staging word, which also leads the unit's own figure.
+registers. With ideal clocks the whole large build misses in the output
+unit, and the whole small build on the bit deinterleaver's path from its
+sequential plan register into the parity row store's staging word, which the
+unit meets alone.
 The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
@@ -183,6 +184,10 @@ open (x) could take any value (see the known issues).
 | bit deinterleaver | 262,049 | 86 | 55,629 | 47.0% | +530 / 0 | +64 / 0 | +1080 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 787,319 | 679 | 222,980 | 38.1% | +297 / 0 | +68 / 0 | +613 / 0 | +12 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 | whole small build | 1,188,333 | 989 | 447,160 | 36.8% | +266 / 0 | +30 / 0 | +713 / 0 | +9 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
+
+The bit deinterleaver's row and the whole small build's were laid out before
+the sequential parity write took an enable register for each lane, and were
+not run again since.
 
 ### Iterations the core leaves
 
