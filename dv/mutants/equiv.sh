@@ -32,6 +32,11 @@ for id in "$@"; do
       proof=bch_search
       tasks="large small fail_read"
       ;;
+    rtl/bitdi/mgz_bitdi_rows.sv)
+      module=mgz_bitdi_rows
+      proof=rows
+      tasks="first second"
+      ;;
     *)
       echo "FAIL $id: no miter for ${file:-a row not in the table}"
       failed=$((failed + 1))

@@ -13,6 +13,7 @@ module mgz_bitdi_rows_chk
     input logic [1:0] rd_en,
     input logic [ADDR_W-1:0] rd_addr_0,
     input logic [ADDR_W-1:0] rd_addr_1,
+    input logic clear,
     input logic in_valid,
     input logic flush,
     input logic stage_valid,
@@ -37,6 +38,23 @@ module mgz_bitdi_rows_chk
   // a stream stops before its close, and a beat never spans three words
   assert property (@(posedge clk) disable iff (!rst_n) !(in_valid && flush && stage_valid))
   else $error("parity row store flushed under a beat");
+
+  // one flush between clears and beats, as the mutant miter of the row store
+  // assumes
+  logic flushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q <= 1'b0;
+    end else if (clear || in_valid) begin
+      flushed_q <= 1'b0;
+    end else if (flush) begin
+      flushed_q <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush && flushed_q))
+  else $error("parity row store flushed again without a clear or a beat");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && complete_second |-> fill_end < 5'd24)
   else $error("parity beat past its second word");
@@ -75,6 +93,7 @@ bind mgz_bitdi_rows mgz_bitdi_rows_chk #(
     .rd_en          (rd_en),
     .rd_addr_0      (rd_addr[0]),
     .rd_addr_1      (rd_addr[1]),
+    .clear          (clear),
     .in_valid       (in_valid),
     .flush          (flush),
     .stage_valid    (stage_q.valid),
