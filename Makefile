@@ -53,7 +53,7 @@ mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
 
 # surviving mutants proved equivalent to the design by a SymbiYosys miter
-MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47
+MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47 M48
 
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh $(MUTANTS_EQUIVALENT)

@@ -16,6 +16,7 @@ for id in "$@"; do
   IFS=$'\t' read -r _ unit file line class old new test <<<"$row"
 
   # the miter of each file, and the builds it is proved in
+  sync_reset=0
   case "$file" in
     rtl/cellin/mgz_cellin_sat_lane.sv)
       module=mgz_cellin_sat_lane
@@ -37,6 +38,12 @@ for id in "$@"; do
       proof=rows
       tasks="first second"
       ;;
+    rtl/bitdi/mgz_bitdi_colrow.sv)
+      module=mgz_bitdi_colrow
+      proof=colrow
+      tasks=colrow
+      sync_reset=1
+      ;;
     *)
       echo "FAIL $id: no miter for ${file:-a row not in the table}"
       failed=$((failed + 1))
@@ -47,9 +54,15 @@ for id in "$@"; do
   dir="$work/$id"
   rm -rf "$dir"
   mkdir -p "$dir"
-  OLD="$old" NEW="$new" LINE="$line" MODULE="$module" python3 - "$file" "$dir/mutant.sv" <<'PY'
+  # a proof that turns registers into inputs reads both copies with their
+  # asynchronous resets made synchronous, alike in both, from original.sv
+  OLD="$old" NEW="$new" LINE="$line" MODULE="$module" SYNC_RESET="$sync_reset" python3 - "$file" "$dir/mutant.sv" "$dir/original.sv" <<'PY'
 import os, re, sys
-lines = open(sys.argv[1]).read().split('\n')
+text = open(sys.argv[1]).read()
+if os.environ['SYNC_RESET'] == '1':
+    text = text.replace('always_ff @(posedge clk or negedge rst_n)', 'always_ff @(posedge clk)')
+open(sys.argv[3], 'w').write(text)
+lines = text.split('\n')
 old = os.environ['OLD']
 n = int(os.environ['LINE']) - 1
 if not (0 <= n < len(lines) and lines[n].strip() == old):
