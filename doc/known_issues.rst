@@ -40,6 +40,22 @@ design, so no test can catch it.
   reset value never reaches an output. The miter compares the flag only with
   done and cuts out both Chien blocks. A second proof (``fail_read``) shows
   that ``mgz_bch`` reads the flag only with done.
+- ``mutant M47``: proved equivalent, unbounded, by ``make mutants-equiv`` for
+  row stores of 12 LLRs and of one LLR a beat. A flush writes the partly
+  filled staging word, and the mutant leaves that word marked valid after it.
+  Only a second flush reads the flag before a clear or a beat rewrites it,
+  and the parity unit flushes once per closed frame, each frame after its own
+  clear. The miter assumes this of the row store's inputs, and the row
+  store's bound checker asserts it in every simulation, so that part rests on
+  the simulations and on this reading of ``mgz_bitdi_parity.sv`` and
+  ``mgz_bitdi_queue.sv``, not on a proof. The miter also cuts out the row
+  store's RAMs.
+- ``mutant M48``: proved equivalent, unbounded, by ``make mutants-equiv``. The
+  mutant also sets bit ``COLUMNS`` of the covered-column vector, which lies
+  past its end, and a write past the end of a packed vector has no effect.
+  The miter cuts out the geometry check and the boundary store, whose inputs
+  it compares in every cycle, and reads both copies with synchronous resets
+  (:doc:`verification`).
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
 
@@ -54,8 +70,8 @@ the mutated line leaves alone. Property-directed reachability on the
 satellite lane took 228 seconds for M07 and over 10 minutes for M19 on a
 loaded machine, so those miters now carry helper invariants and are proved by
 k-induction as well.
-Each mutated line of M07, M19, M21 and M26 is redundant logic, and none is
-removed to make its row disappear.
+Each mutated line of M07, M19, M21, M26, M47 and M48 is redundant logic, and
+none is removed to make its row disappear.
 
 Weaknesses found by probes
 --------------------------

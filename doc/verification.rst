@@ -137,6 +137,18 @@ left the table and M31 was drawn in its place (``dv/mutants/draw.sh 1
 megrez-replacement``). Rows whose line only moved keep their fault, and the
 runner finds the line by its unique text.
 
+The rows of the pool, the BCH decoder and the bit deinterleaver were run with
+``make mutants MUTANT_UNITS="pool bch bitdi"``. Every mutant that survived
+its bench was proved equivalent, and none of these units has a waiver.
+
+==================  ====  ======  =================  ======
+unit                rows  killed  proved equivalent  waived
+==================  ====  ======  =================  ======
+pool                5     5       none               none
+BCH decoder         5     3       M21, M26           none
+bit deinterleaver   5     3       M47, M48           none
+==================  ====  ======  =================  ======
+
 A mutant that no test can catch is proved equivalent instead. ``make
 mutants-equiv`` puts the mutated copy of the unit beside the original in one
 miter, resets both together, leaves every input free and proves with
@@ -158,6 +170,31 @@ k-induction proofs carry helper invariants, also asserted, which state that
 the copies differ only in the mutated register and only in the states where
 it is not read.
 
+The miter of the bit deinterleaver's parity row store (``mgz_bitdi_rows``)
+cuts out its wait queue and both banks in the same way, each RAM taking its
+write address and data only with its write enable. It assumes that the row
+store is flushed again only after a clear or a beat. The parity unit drives
+it so, because it flushes once per closed frame and every frame starts with a
+clear, and the row store's bound checker asserts the same in every
+simulation. That reading of the parity unit is not proved. Without the
+assumption M47 is not equivalent, since a second flush writes the staged word
+twice, and a bounded run of the miter without it finds such a trace.
+
+The miter of the column-row unit (``mgz_bitdi_colrow``) is built by Yosys's
+``miter`` command from the two copies instead of a written module. The
+geometry check and the boundary store are cut out (``expose -evert``), their
+outputs becoming inputs shared by both copies and their inputs outputs that
+the miter compares. Every register of both copies then becomes a shared input
+and its next value a compared output (``expose -evert-dff``), so the proof
+shows that from any state the copies share, and for any input, they give the
+same outputs and the same next state, which makes them agree in every cycle.
+With the state shared, both copies' logic is identical apart from the mutated
+line, and Yosys merges it before the solver runs. The copies are read with
+their asynchronous resets made synchronous, in both alike, because Yosys turns
+only registers without an asynchronous reset into inputs. The reset values are
+the same text in both copies and lie outside the mutated line, so this does
+not hide a difference.
+
 ======  ======================  ==================  ===========  ============
 mutant  miter                   cut blocks          engine       builds
 ======  ======================  ==================  ===========  ============
@@ -167,13 +204,20 @@ M21     ``mgz_bch``             syndromes, key      k-induction  large, small
                                 equation, search,
                                 correction, lists
 M26     ``mgz_bch_search``      both Chien blocks   k-induction  large, small
+M47     parity row store        wait queue, both    k-induction  12 and 1 LLRs
+                                banks                            a beat
+M48     column-row unit         geometry check,     one cycle    one for both
+                                boundary store      from shared
+                                                    state
 ======  ======================  ==================  ===========  ============
 
 Every proof has a limit of 300 seconds in its ``.sby`` file, and a proof that
 reaches it fails. On the shared 8-core machine at a load average of about
 45, ``make mutants-equiv`` took 90 seconds in all, 23 of them CPU time, and
 its slowest proof (M26 in the large build) 34 seconds. At a load average of
-about 20 the whole run, ``fail_read`` included, took 24 seconds.
+about 20 the whole run, ``fail_read`` included, took 24 seconds. With M47 and
+M48 added, the whole run took 123 seconds at a load average of about 20, the
+slowest proofs being M26 in the large build (30 seconds) and M48 (25 seconds).
 
 Cover points
 ------------
