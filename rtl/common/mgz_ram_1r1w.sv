@@ -3,6 +3,8 @@ module mgz_ram_1r1w
 #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
+    parameter bit HOLD = 1'b0,
+    parameter read_during_write_e READ_DURING_WRITE = RDW_NEVER,
 `ifdef MGZ_RAM_MACROS
     parameter bit MACROS = 1'b1,
 `else
@@ -29,13 +31,33 @@ module mgz_ram_1r1w
       end
     end
 
-    // a read of the word being written returns the new word, as the macro
-    // mapping does
+    logic read_collision;
+
+    assign read_collision = wr_en && wr_addr == rd_addr;
+
+`ifndef SYNTHESIS
+    // Simulation gives unknown read data wherever the macros define none, so
+    // that a consumer relying on more than its instance's contract fails.
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= (wr_en && wr_addr == rd_addr) ? wr_data : mem[rd_addr];
+        if (read_collision && READ_DURING_WRITE == RDW_NEW_DATA) begin
+          rd_data <= wr_data;
+        end else if (read_collision) begin
+          rd_data <= 'x;
+        end else begin
+          rd_data <= mem[rd_addr];
+        end
+      end else if (!HOLD) begin
+        rd_data <= 'x;
       end
     end
+`else
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= (READ_DURING_WRITE == RDW_NEW_DATA && read_collision) ? wr_data : mem[rd_addr];
+      end
+    end
+`endif
 
   end else begin : g_macros
 
@@ -87,46 +109,47 @@ module mgz_ram_1r1w
     end
 
     // The macros define their output only in the cycle after a read of a word
-    // not being written. The wrapper keeps its own copy of the read data for
-    // the cycles after, and gives the write data on a read of the word being
-    // written, so both mappings behave alike. That write data is taken on
-    // every read and the collision registered alone, so the address compare
-    // drives one flop rather than the copy's enables.
-    logic read_collision;
-    logic read_direct_q;
-    logic read_written_q;
-    logic [WIDTH-1:0] write_copy_q;
-    logic [WIDTH-1:0] read_copy_q;
+    // not being written. A bypass takes the write data on every read and
+    // registers the collision alone, so the address compare drives one flop
+    // rather than the copy's enables.
+    logic [WIDTH-1:0] fresh_rd_data;
 
-    assign read_collision = rd_en && wr_en && wr_addr == rd_addr;
+    if (READ_DURING_WRITE == RDW_NEW_DATA) begin : g_bypass
+      logic read_written_q;
+      logic [WIDTH-1:0] write_copy_q;
 
-    always_ff @(posedge clk) begin
-      read_direct_q  <= rd_en && !read_collision;
-      read_written_q <= read_collision;
+      always_ff @(posedge clk) begin
+        read_written_q <= rd_en && wr_en && wr_addr == rd_addr;
+      end
+
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          write_copy_q <= wr_data;
+        end
+      end
+
+      assign fresh_rd_data = read_written_q ? write_copy_q : macro_rd_data;
+    end else begin : g_no_bypass
+      assign fresh_rd_data = macro_rd_data;
     end
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        write_copy_q <= wr_data;
-      end
-    end
+    if (HOLD) begin : g_hold
+      logic read_done_q;
+      logic [WIDTH-1:0] read_copy_q;
 
-    always_ff @(posedge clk) begin
-      if (read_direct_q) begin
-        read_copy_q <= macro_rd_data;
-      end else if (read_written_q) begin
-        read_copy_q <= write_copy_q;
+      always_ff @(posedge clk) begin
+        read_done_q <= rd_en;
       end
-    end
 
-    always_comb begin
-      if (read_direct_q) begin
-        rd_data = macro_rd_data;
-      end else if (read_written_q) begin
-        rd_data = write_copy_q;
-      end else begin
-        rd_data = read_copy_q;
+      always_ff @(posedge clk) begin
+        if (read_done_q) begin
+          read_copy_q <= fresh_rd_data;
+        end
       end
+
+      assign rd_data = read_done_q ? fresh_rd_data : read_copy_q;
+    end else begin : g_no_hold
+      assign rd_data = fresh_rd_data;
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -3,6 +3,13 @@ package mgz_ram_pkg;
   // arrays up to this size stay in flops
   localparam int unsigned FLOP_BITS = 4096;
 
+  // what a read of the word being written in the same cycle returns
+  typedef enum logic [1:0] {
+    RDW_NEVER,
+    RDW_UNDEFINED,
+    RDW_NEW_DATA
+  } read_during_write_e;
+
   // one-port macros, then one-read one-write register files of the PDK
   typedef enum int unsigned {
     RAM_2048X39,

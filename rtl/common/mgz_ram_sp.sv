@@ -3,6 +3,7 @@ module mgz_ram_sp
 #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
+    parameter bit HOLD = 1'b0,
 `ifdef MGZ_RAM_MACROS
     parameter bit MACROS = 1'b1,
 `else
@@ -23,14 +24,28 @@ module mgz_ram_sp
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (en) begin
-        if (write) begin
-          mem[addr] <= wdata;
-        end else begin
-          rdata <= mem[addr];
-        end
+      if (en && write) begin
+        mem[addr] <= wdata;
       end
     end
+
+`ifndef SYNTHESIS
+    // Simulation gives unknown read data in every cycle after one without a
+    // read unless the instance holds it, as the macros do.
+    always_ff @(posedge clk) begin
+      if (en && !write) begin
+        rdata <= mem[addr];
+      end else if (!HOLD) begin
+        rdata <= 'x;
+      end
+    end
+`else
+    always_ff @(posedge clk) begin
+      if (en && !write) begin
+        rdata <= mem[addr];
+      end
+    end
+`endif
 
   end else begin : g_macros
 
@@ -74,22 +89,25 @@ module mgz_ram_sp
       assign macro_rdata = row_rdata[0][WIDTH-1:0];
     end
 
-    // The macros define their output only in the cycle after a read, so the
-    // wrapper keeps its own copy of the read data for the cycles after.
-    logic read_direct_q;
-    logic [WIDTH-1:0] read_copy_q;
+    // the macros define their output only in the cycle after a read
+    if (HOLD) begin : g_hold
+      logic read_done_q;
+      logic [WIDTH-1:0] read_copy_q;
 
-    always_ff @(posedge clk) begin
-      read_direct_q <= en && !write;
-    end
-
-    always_ff @(posedge clk) begin
-      if (read_direct_q) begin
-        read_copy_q <= macro_rdata;
+      always_ff @(posedge clk) begin
+        read_done_q <= en && !write;
       end
-    end
 
-    assign rdata = read_direct_q ? macro_rdata : read_copy_q;
+      always_ff @(posedge clk) begin
+        if (read_done_q) begin
+          read_copy_q <= macro_rdata;
+        end
+      end
+
+      assign rdata = read_done_q ? macro_rdata : read_copy_q;
+    end else begin : g_no_hold
+      assign rdata = macro_rdata;
+    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
 

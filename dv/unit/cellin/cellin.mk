@@ -20,7 +20,7 @@ CELLIN_RTL := \
   rtl/cellin/mgz_cellin_mem_cells.sv \
   rtl/cellin/mgz_cellin.sv
 
-CELLIN_TB := rtl/cellin/mgz_cellin_chk.sv $(CELLIN_DIR)/tb_cellin.sv
+CELLIN_TB := rtl/common/mgz_ram_1r1w_chk.sv rtl/cellin/mgz_cellin_chk.sv $(CELLIN_DIR)/tb_cellin.sv
 
 # testbench style warnings are not lint findings of the design
 CELLIN_VFLAGS := --binary --build-jobs 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \

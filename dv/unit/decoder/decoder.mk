@@ -15,7 +15,7 @@ DECODER_RTL := rtl/common/mgz_pkg.sv \
   rtl/ldpc/mgz_ldpc_min_gen.sv \
   rtl/ldpc/mgz_ldpc_commit.sv \
   rtl/ldpc/mgz_ldpc.sv
-DECODER_CHK := rtl/seq/mgz_seq_chk.sv \
+DECODER_CHK := rtl/common/mgz_ram_1r1w_chk.sv rtl/seq/mgz_seq_chk.sv \
   rtl/ldpc/mgz_ldpc_chk.sv \
   rtl/ldpc/mgz_ldpc_rotate_chk.sv
 DECODER_SRC := $(DECODER_RTL) $(DECODER_CHK) $(DECODER_DIR)/tb_decoder.sv

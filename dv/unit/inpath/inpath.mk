@@ -18,7 +18,7 @@ INPATH_RTL := \
   rtl/bitdi/mgz_bitdi_natural.sv \
   rtl/bitdi/mgz_bitdi.sv
 
-INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
+INPATH_CHK := rtl/common/mgz_ram_1r1w_chk.sv rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
   rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv \
   rtl/bitdi/mgz_bitdi_merge_chk.sv
 

@@ -15,7 +15,7 @@ POOLOUT_RTL := \
   rtl/out/mgz_out_pack.sv \
   rtl/out/mgz_out.sv
 
-POOLOUT_TB := rtl/pool/mgz_pool_order_pkg.sv rtl/pool/mgz_pool_order_chk.sv rtl/pool/mgz_pool_chk.sv \
+POOLOUT_TB := rtl/common/mgz_ram_1r1w_chk.sv rtl/pool/mgz_pool_order_pkg.sv rtl/pool/mgz_pool_order_chk.sv rtl/pool/mgz_pool_chk.sv \
   rtl/out/mgz_out_chk.sv $(POOLOUT_DIR)/tb_poolout.sv
 POOLOUT_INC := $(wildcard $(POOLOUT_DIR)/*.svh)
 

@@ -4,7 +4,7 @@ REGS_BUILD := $(BUILD)/regs
 REGS_RTL := rtl/common/mgz_pkg.sv rtl/common/mgz_ram_pkg.sv rtl/regs/mgz_regs_pkg.sv rtl/common/mgz_ram_sp.sv \
 	rtl/common/mgz_ram_1r1w.sv rtl/regs/mgz_regs_axil.sv rtl/regs/mgz_regs_bank.sv \
 	rtl/regs/mgz_regs_mem.sv rtl/regs/mgz_regs_stream.sv rtl/regs/mgz_regs.sv \
-	rtl/regs/mgz_regs_chk.sv
+	rtl/regs/mgz_regs_chk.sv rtl/common/mgz_ram_1r1w_chk.sv
 REGS_TB := dv/unit/regs/tb_regs.sv
 REGS_SEED ?= 7
 REGS_VFLAGS := --binary --build-jobs 2 --timing --assert --x-initial unique --x-assign unique \
