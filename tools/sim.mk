@@ -6,7 +6,7 @@ SIM_SEED ?= 1
 # random start state for the unit under test
 SIM_RANDOM = --two-state=random:$(SIM_SEED)
 
-.PHONY: sim-regs sim-cellin sim-decoder sim-bch sim-inpath
+.PHONY: sim-ram sim-regs sim-cellin sim-decoder sim-bch sim-inpath
 
 # $(1) run name, $(2) top, $(3) random-state module or none, $(4) options and
 # files
@@ -47,6 +47,12 @@ define sim_total
 	rm -f $(SIM_BUILD)/$@.stop; \
 	echo "$(1): $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 endef
+
+# four states, so that the bench sees the unknown read data outside each
+# wrapper's contract
+sim-ram:
+	$(call sim_run,ram,tb_ram,none,--timescale 1ns/1ps $(RAM_RTL) $(RAM_TB))
+	$(call sim_total,sim-ram,ram)
 
 sim-regs:
 	$(call sim_run,regs-large,tb_regs,mgz_regs,--timescale 1ns/1ps $(REGS_RTL) $(REGS_TB))
