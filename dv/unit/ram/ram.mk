@@ -7,7 +7,7 @@ SIM_RAM_FLAGS = $(if $(filter 1,$(RAM_MACROS)),-DMGZ_RAM_MACROS $(wildcard rtl/c
 
 RAM_BUILD := $(BUILD)/ram
 RAM_RTL := rtl/common/mgz_ram_pkg.sv rtl/common/mgz_ram_sp.sv rtl/common/mgz_ram_1r1w.sv $(wildcard rtl/common/macros/*.sv)
-RAM_TB := dv/unit/ram/tb_ram_sp_pair.sv dv/unit/ram/tb_ram_1r1w_pair.sv dv/unit/ram/tb_ram.sv
+RAM_TB := rtl/common/mgz_ram_1r1w_chk.sv dv/unit/ram/tb_ram_sp_pair.sv dv/unit/ram/tb_ram_1r1w_pair.sv dv/unit/ram/tb_ram.sv
 RAM_SEED ?= 7
 RAM_VFLAGS := --binary --build-jobs 2 --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_ram

@@ -2,10 +2,13 @@
 
 module tb_ram;
 
+  import mgz_ram_pkg::*;
+
   localparam int unsigned CYCLES = 40000;
   localparam int unsigned MIN_CHECKS = 1000;
   localparam int unsigned MIN_HOLDS = 100;
   localparam int unsigned MIN_COLLISIONS = 50;
+  localparam int unsigned MIN_UNKNOWNS = 100;
   localparam int unsigned SP_CASES = 6;
   localparam int unsigned TP_CASES = 6;
 
@@ -15,83 +18,102 @@ module tb_ram;
 
   int unsigned sp_checks[SP_CASES];
   int unsigned sp_holds[SP_CASES];
+  int unsigned sp_unknowns[SP_CASES];
   int unsigned sp_errors[SP_CASES];
   int unsigned tp_checks[TP_CASES];
   int unsigned tp_holds[TP_CASES];
   int unsigned tp_collisions[TP_CASES];
+  int unsigned tp_unknowns[TP_CASES];
   int unsigned tp_errors[TP_CASES];
+
+  // contract of each case below, in order
+  localparam bit SP_HOLD[SP_CASES] = '{1, 0, 1, 0, 1, 0};
+  localparam bit TP_HOLD[TP_CASES] = '{0, 1, 1, 0, 0, 1};
+  localparam bit TP_COLLIDE[TP_CASES] = '{0, 1, 1, 1, 1, 0};
 
   // single port: descriptor store, pool bank, a two-by-two tiling, one wide
   // macro, a flop array and an odd row count just over the flop limit
   tb_ram_sp_pair #(
       .DEPTH(16384),
       .WIDTH(20),
+      .HOLD(1),
       .MACRO_DEPTH(2048)
   ) u_sp_16384x20 (
       .clk   (clk),
       .run   (run),
       .checks(sp_checks[0]),
       .holds (sp_holds[0]),
+      .unknowns(sp_unknowns[0]),
       .errors(sp_errors[0])
   );
 
   tb_ram_sp_pair #(
       .DEPTH(180),
       .WIDTH(144),
+      .HOLD(0),
       .MACRO_DEPTH(256)
   ) u_sp_180x144 (
       .clk   (clk),
       .run   (run),
       .checks(sp_checks[1]),
       .holds (sp_holds[1]),
+      .unknowns(sp_unknowns[1]),
       .errors(sp_errors[1])
   );
 
   tb_ram_sp_pair #(
       .DEPTH(512),
       .WIDTH(100),
+      .HOLD(1),
       .MACRO_DEPTH(256)
   ) u_sp_512x100 (
       .clk   (clk),
       .run   (run),
       .checks(sp_checks[2]),
       .holds (sp_holds[2]),
+      .unknowns(sp_unknowns[2]),
       .errors(sp_errors[2])
   );
 
   tb_ram_sp_pair #(
       .DEPTH(200),
       .WIDTH(250),
+      .HOLD(0),
       .MACRO_DEPTH(256)
   ) u_sp_200x250 (
       .clk   (clk),
       .run   (run),
       .checks(sp_checks[3]),
       .holds (sp_holds[3]),
+      .unknowns(sp_unknowns[3]),
       .errors(sp_errors[3])
   );
 
   tb_ram_sp_pair #(
       .DEPTH(64),
       .WIDTH(48),
+      .HOLD(1),
       .MACRO_DEPTH(64)
   ) u_sp_64x48 (
       .clk   (clk),
       .run   (run),
       .checks(sp_checks[4]),
       .holds (sp_holds[4]),
+      .unknowns(sp_unknowns[4]),
       .errors(sp_errors[4])
   );
 
   tb_ram_sp_pair #(
       .DEPTH(4097),
       .WIDTH(1),
+      .HOLD(0),
       .MACRO_DEPTH(256)
   ) u_sp_4097x1 (
       .clk   (clk),
       .run   (run),
       .checks(sp_checks[5]),
       .holds (sp_holds[5]),
+      .unknowns(sp_unknowns[5]),
       .errors(sp_errors[5])
   );
 
@@ -100,6 +122,8 @@ module tb_ram;
   tb_ram_1r1w_pair #(
       .DEPTH(4096),
       .WIDTH(44),
+      .HOLD(0),
+      .READ_DURING_WRITE(RDW_NEVER),
       .MACRO_DEPTH(128)
   ) u_tp_4096x44 (
       .clk       (clk),
@@ -107,12 +131,15 @@ module tb_ram;
       .checks    (tp_checks[0]),
       .holds     (tp_holds[0]),
       .collisions(tp_collisions[0]),
+      .unknowns  (tp_unknowns[0]),
       .errors    (tp_errors[0])
   );
 
   tb_ram_1r1w_pair #(
       .DEPTH(24),
       .WIDTH(216),
+      .HOLD(1),
+      .READ_DURING_WRITE(RDW_UNDEFINED),
       .MACRO_DEPTH(32)
   ) u_tp_24x216 (
       .clk       (clk),
@@ -120,12 +147,15 @@ module tb_ram;
       .checks    (tp_checks[1]),
       .holds     (tp_holds[1]),
       .collisions(tp_collisions[1]),
+      .unknowns  (tp_unknowns[1]),
       .errors    (tp_errors[1])
   );
 
   tb_ram_1r1w_pair #(
       .DEPTH(64),
       .WIDTH(128),
+      .HOLD(1),
+      .READ_DURING_WRITE(RDW_NEW_DATA),
       .MACRO_DEPTH(64)
   ) u_tp_64x128 (
       .clk       (clk),
@@ -133,12 +163,15 @@ module tb_ram;
       .checks    (tp_checks[2]),
       .holds     (tp_holds[2]),
       .collisions(tp_collisions[2]),
+      .unknowns  (tp_unknowns[2]),
       .errors    (tp_errors[2])
   );
 
   tb_ram_1r1w_pair #(
       .DEPTH(180),
       .WIDTH(90),
+      .HOLD(0),
+      .READ_DURING_WRITE(RDW_NEW_DATA),
       .MACRO_DEPTH(128)
   ) u_tp_180x90 (
       .clk       (clk),
@@ -146,12 +179,15 @@ module tb_ram;
       .checks    (tp_checks[3]),
       .holds     (tp_holds[3]),
       .collisions(tp_collisions[3]),
+      .unknowns  (tp_unknowns[3]),
       .errors    (tp_errors[3])
   );
 
   tb_ram_1r1w_pair #(
       .DEPTH(16),
       .WIDTH(100),
+      .HOLD(0),
+      .READ_DURING_WRITE(RDW_UNDEFINED),
       .MACRO_DEPTH(16)
   ) u_tp_16x100 (
       .clk       (clk),
@@ -159,12 +195,15 @@ module tb_ram;
       .checks    (tp_checks[4]),
       .holds     (tp_holds[4]),
       .collisions(tp_collisions[4]),
+      .unknowns  (tp_unknowns[4]),
       .errors    (tp_errors[4])
   );
 
   tb_ram_1r1w_pair #(
       .DEPTH(1000),
       .WIDTH(5),
+      .HOLD(1),
+      .READ_DURING_WRITE(RDW_NEVER),
       .MACRO_DEPTH(128)
   ) u_tp_1000x5 (
       .clk       (clk),
@@ -172,6 +211,7 @@ module tb_ram;
       .checks    (tp_checks[5]),
       .holds     (tp_holds[5]),
       .collisions(tp_collisions[5]),
+      .unknowns  (tp_unknowns[5]),
       .errors    (tp_errors[5])
   );
 
@@ -234,27 +274,31 @@ module tb_ram;
     report("structure", structure_errors == 0, $sformatf("(%0d mismatches)", structure_errors));
     for (int index = 0; index < SP_CASES; index++) begin
       detail = $sformatf(
-          "(%0d reads, %0d held cycles, %0d errors)",
+          "(%0d reads, %0d held cycles, %0d unknown cycles, %0d errors)",
           sp_checks[index],
           sp_holds[index],
+          sp_unknowns[index],
           sp_errors[index]
       );
-      report(
-          $sformatf("sp-%0d", index),
-          sp_errors[index] == 0 && sp_checks[index] >= MIN_CHECKS && sp_holds[index] >= MIN_HOLDS,
-          detail);
+      report($sformatf("sp-%0d", index),
+             sp_errors[index] == 0 && sp_checks[index] >= MIN_CHECKS &&
+                 (SP_HOLD[index] ? sp_holds[index] >= MIN_HOLDS : sp_unknowns[index] >= MIN_UNKNOWNS),
+             detail);
     end
     for (int index = 0; index < TP_CASES; index++) begin
       detail = $sformatf(
-          "(%0d reads, %0d held cycles, %0d same-address, %0d errors)",
+          "(%0d reads, %0d held cycles, %0d same-address, %0d unknown cycles, %0d errors)",
           tp_checks[index],
           tp_holds[index],
           tp_collisions[index],
+          tp_unknowns[index],
           tp_errors[index]
       );
       report($sformatf("1r1w-%0d", index),
              tp_errors[index] == 0 && tp_checks[index] >= MIN_CHECKS &&
-                 tp_holds[index] >= MIN_HOLDS && tp_collisions[index] >= MIN_COLLISIONS,
+                 (TP_HOLD[index] ? tp_holds[index] >= MIN_HOLDS : tp_unknowns[index] >= MIN_UNKNOWNS) &&
+                 (TP_COLLIDE[index] ? tp_collisions[index] >= MIN_COLLISIONS
+                  : tp_collisions[index] == 0),
              detail);
     end
     $display("ram: %0d passed, %0d failed", passed, failed);

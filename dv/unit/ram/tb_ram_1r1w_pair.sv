@@ -1,11 +1,16 @@
 `timescale 1ns / 1ps
 
 // drives one random access stream into the behavioural and the macro build of
-// the one-read one-write wrapper and checks both against a reference array
-module tb_ram_1r1w_pair #(
+// the one-read one-write wrapper and checks both against a reference array;
+// outside the contract both must give unknown data in a four-state simulator
+module tb_ram_1r1w_pair
+  import mgz_ram_pkg::*;
+#(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
     parameter int unsigned MACRO_DEPTH = 128,
+    parameter bit HOLD = 1'b0,
+    parameter read_during_write_e READ_DURING_WRITE = RDW_NEVER,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic        clk,
@@ -13,6 +18,7 @@ module tb_ram_1r1w_pair #(
     output int unsigned checks,
     output int unsigned holds,
     output int unsigned collisions,
+    output int unsigned unknowns,
     output int unsigned errors
 );
 
@@ -25,9 +31,11 @@ module tb_ram_1r1w_pair #(
   logic [WIDTH-1:0] macro_rd_data;
 
   mgz_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .MACROS(1'b0)
+      .DEPTH            (DEPTH),
+      .WIDTH            (WIDTH),
+      .HOLD             (HOLD),
+      .READ_DURING_WRITE(READ_DURING_WRITE),
+      .MACROS           (1'b0)
   ) u_flops (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -39,9 +47,11 @@ module tb_ram_1r1w_pair #(
   );
 
   mgz_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH),
-      .MACROS(1'b1)
+      .DEPTH            (DEPTH),
+      .WIDTH            (WIDTH),
+      .HOLD             (HOLD),
+      .READ_DURING_WRITE(READ_DURING_WRITE),
+      .MACROS           (1'b1)
   ) u_macros (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -63,6 +73,7 @@ module tb_ram_1r1w_pair #(
     checks = 0;
     holds = 0;
     collisions = 0;
+    unknowns = 0;
     errors = 0;
   end
 
@@ -95,24 +106,39 @@ module tb_ram_1r1w_pair #(
   endfunction
 
   // stimulus, with one access in eight reading the address being written
+  // where the instance allows it
   always @(posedge clk) begin
     logic [ADDR_W-1:0] next_wr_addr;
+    logic [ADDR_W-1:0] next_rd_addr;
     next_wr_addr = random_address();
+    next_rd_addr = random_address();
+    if (READ_DURING_WRITE != RDW_NEVER && $urandom_range(0, 7) == 0) begin
+      next_rd_addr = next_wr_addr;
+    end else if (READ_DURING_WRITE == RDW_NEVER && next_rd_addr == next_wr_addr) begin
+      next_rd_addr = ADDR_W'((next_wr_addr + 1) % DEPTH);
+    end
     if (run) begin
       wr_en   <= ($urandom_range(0, 2) != 0);
       wr_addr <= next_wr_addr;
       wr_data <= random_word();
       rd_en   <= ($urandom_range(0, 2) != 0);
-      rd_addr <= ($urandom_range(0, 7) == 0) ? next_wr_addr : random_address();
+      rd_addr <= next_rd_addr;
     end else begin
       wr_en <= 1'b0;
       rd_en <= 1'b0;
     end
   end
 
-  // model and checks
+  // model and checks; Verilator turns x into values, so the unknown data is
+  // checked only where the simulator keeps four states
+  logic four_state_probe = 1'bx;
+  bit   four_state;
+  bit   defined = 1'b0;
+
+  initial four_state = $isunknown(four_state_probe);
+
   always @(posedge clk) begin
-    if (expected_known) begin
+    if (expected_known && defined && (read_last || HOLD)) begin
       if (read_last) begin
         checks <= checks + 1;
       end else begin
@@ -125,18 +151,28 @@ module tb_ram_1r1w_pair #(
                    expected, flop_rd_data, macro_rd_data);
         end
       end
+    end else if ((read_last && !defined) || (!read_last && !HOLD && run)) begin
+      unknowns <= unknowns + 1;
+      if (four_state && !($isunknown(flop_rd_data) && $isunknown(macro_rd_data))) begin
+        errors <= errors + 1;
+        if (errors < 5) begin
+          $display("  1r1w %0dx%0d: behavioural %h, macros %h, expected unknown", DEPTH, WIDTH,
+                   flop_rd_data, macro_rd_data);
+        end
+      end
     end
-    // a read of the word being written returns the new word
     read_last <= 1'b0;
     if (rd_en) begin
       read_last <= 1'b1;
       if (wr_en && wr_addr == rd_addr) begin
         expected       <= wr_data;
         expected_known <= 1'b1;
+        defined        <= READ_DURING_WRITE == RDW_NEW_DATA;
         collisions     <= collisions + 1;
       end else begin
         expected       <= model[rd_addr];
         expected_known <= written[rd_addr];
+        defined        <= 1'b1;
       end
     end
     if (wr_en) begin

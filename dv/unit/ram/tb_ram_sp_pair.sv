@@ -1,17 +1,20 @@
 `timescale 1ns / 1ps
 
 // drives one random access stream into the behavioural and the macro build of
-// the single-port wrapper and checks both against a reference array
+// the single-port wrapper and checks both against a reference array; outside
+// the contract both must give unknown data in a four-state simulator
 module tb_ram_sp_pair #(
     parameter int unsigned DEPTH = 256,
     parameter int unsigned WIDTH = 32,
     parameter int unsigned MACRO_DEPTH = 256,
+    parameter bit HOLD = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic        clk,
     input  logic        run,
     output int unsigned checks,
     output int unsigned holds,
+    output int unsigned unknowns,
     output int unsigned errors
 );
 
@@ -25,6 +28,7 @@ module tb_ram_sp_pair #(
   mgz_ram_sp #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
+      .HOLD  (HOLD),
       .MACROS(1'b0)
   ) u_flops (
       .clk  (clk),
@@ -38,6 +42,7 @@ module tb_ram_sp_pair #(
   mgz_ram_sp #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
+      .HOLD  (HOLD),
       .MACROS(1'b1)
   ) u_macros (
       .clk  (clk),
@@ -57,7 +62,8 @@ module tb_ram_sp_pair #(
 
   initial begin
     checks = 0;
-    holds  = 0;
+    holds = 0;
+    unknowns = 0;
     errors = 0;
   end
 
@@ -101,9 +107,15 @@ module tb_ram_sp_pair #(
     end
   end
 
-  // model and checks
+  // model and checks; Verilator turns x into values, so the unknown data is
+  // checked only where the simulator keeps four states
+  logic four_state_probe = 1'bx;
+  bit   four_state;
+
+  initial four_state = $isunknown(four_state_probe);
+
   always @(posedge clk) begin
-    if (expected_known) begin
+    if (expected_known && (read_last || HOLD)) begin
       if (read_last) begin
         checks <= checks + 1;
       end else begin
@@ -114,6 +126,15 @@ module tb_ram_sp_pair #(
         if (errors < 5) begin
           $display("  sp %0dx%0d: expected %h, behavioural %h, macros %h", DEPTH, WIDTH, expected,
                    flop_rdata, macro_rdata);
+        end
+      end
+    end else if (!read_last && !HOLD && run) begin
+      unknowns <= unknowns + 1;
+      if (four_state && !($isunknown(flop_rdata) && $isunknown(macro_rdata))) begin
+        errors <= errors + 1;
+        if (errors < 5) begin
+          $display("  sp %0dx%0d: no read, behavioural %h, macros %h, expected unknown", DEPTH,
+                   WIDTH, flop_rdata, macro_rdata);
         end
       end
     end
