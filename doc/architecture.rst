@@ -264,9 +264,10 @@ reads that word, and keeps the chunk-full check off the write enables.
 
 This is a read-modify-write with one cycle between read and write. When the
 lookup reads the entry that the update writes in the same cycle, the update
-takes the merged word it wrote from its own register, which is also the
-word the RAM wrapper returns. No other hazard exists, because a read is used
-one cycle after it is issued and written back in that same cycle.
+takes the merged word it wrote from its own register, and the RAM's read
+data, which is undefined then, is not used. No other hazard exists, because
+an entry is written back in the cycle its update moves on. The RAM holds its
+read data while the update waits for the output buffer.
 
 The lookup waits only while the update stage waits for room in the two-chunk
 output buffer. It has no wait for a full store: a piece that needs an entry
@@ -302,13 +303,39 @@ takes the least area, placement halo included (``mgz_ram_pkg``). The
 one-read one-write wrapper picks only fakeregfile_32x46 and
 fakeregfile_64x64, because the M4 signal pins of fakeregfile_128x64 lie
 24 nm from its own M4 supply stripes and the router cannot reach them within
-the design rules. In both mappings the read data holds until the next read,
-and a read of the word being written in the same cycle returns the new word.
-The macros' views define their output only in the cycle after a read of a
-word not being written, so the macro mapping keeps a register of the read
-data, as wide as the wrapper's word, and loads it with the write data on such
-a read. In the small build this adds 13,262 flops and 2.3% of the area
-(``make synth-top-small``).
+the design rules.
+
+Both mappings give the macros' own read contract unless an instance asks for
+more. Read data is defined only in the cycle after a read, and in the
+one-read one-write wrapper only when the word read is not written in the
+same cycle. Two parameters widen the contract where a consumer needs it.
+``HOLD`` keeps the read data until the next read. ``READ_DURING_WRITE``
+states what a read of the word being written gives: ``RDW_NEVER`` (the
+default, such a read never happens), ``RDW_UNDEFINED`` (unknown data, which
+the consumer discards) or ``RDW_NEW_DATA`` (the new word). In the macro
+mapping a hold costs a register as wide as the word, and the new word costs
+a copy of the write data, while the flop mapping's read register holds at no
+cost. The bound checker ``mgz_ram_1r1w_chk`` asserts in every simulation
+that an ``RDW_NEVER`` instance never reads the word being written. In
+simulation the flop mapping gives unknown read data outside its instance's
+contract, as the macro models do, so a consumer that relies on more fails
+its unit bench.
+
+Every instance not listed below keeps the default contract, because its
+consumer registers or uses the read data in the cycle after the read and
+never reads a word in the cycle it is written.
+
+==========================  ======  =================  =========================================
+instance                    HOLD    READ_DURING_WRITE  reason
+==========================  ======  =================  =========================================
+boundary store data         yes     ``RDW_UNDEFINED``  the update keeps its word while it waits
+                                                       for the output buffer, and takes an entry
+                                                       written in its read cycle from its own
+                                                       forward register
+parity word queues          no      ``RDW_UNDEFINED``  a pop of the word pushed in the same
+                                                       cycle takes the queue's bypass register
+BCH error lists             yes     ``RDW_NEVER``      read once a frame and used on every group
+==========================  ======  =================  =========================================
 
 ==========================  =========================  ==========================
 memory                      large build                ports

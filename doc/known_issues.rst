@@ -279,11 +279,10 @@ Features not built yet
   and has 56,090 flops in all (``make synth-bitdi``), not the tenth of the
   earlier 192,000 that was asked for. The parity word queues add about 5,500
   of them.
-- The PDK's macro views define read data only in the cycle after a read of
-  a word not being written. The RAM wrappers hold read data until the next
-  read and return the new word on a read of the word being written, so the
-  macro mapping keeps its own register of the read data, 13,262 flops and
-  2.3% of the small build's area (``make synth-top-small``), which a memory
-  with a holding output would not need. The kit's own Verilog models of the
-  macros are not used, because the fakeram ones OR the write data into the
-  word and that of fakeregfile_64x64 has the one-port fakeram pins.
+- The RAM wrappers give the macros' own read contract, and only the
+  boundary store data keeps a hold register in the macro mapping, as wide
+  as its 144-bit word, because its update waits with the read data while
+  the output buffer is full. A memory with a holding output would not need
+  it. The kit's own Verilog models of the macros are not used, because the
+  fakeram ones OR the write data into the word and that of
+  fakeregfile_64x64 has the one-port fakeram pins.

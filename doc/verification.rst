@@ -57,8 +57,13 @@ test``, run ``mem_qpsk``, ``both_lanes``, ``modes_psk`` and ``readback`` on
 the macro mapping that synthesis uses, with the macro models of
 ``rtl/common/macros``. The models give unknown read data after a write or an
 idle cycle and on a register-file read of the word being written, because
-the macros' Liberty views define none of these, so a unit that relied on
-them would fail there. The RAM bench runs both mappings side by side.
+the macros' Liberty views define none of these. The flop mapping gives
+unknown data in the same cycles in simulation, unless the instance holds its
+read data or returns the new word, so a unit that relied on more than its
+instance's contract fails its unit bench as well. The RAM bench runs both
+mappings side by side, in Verilator (``make test-ram``) and in four states
+in the simulator (``make sim-ram``), where it also requires unknown data
+outside each case's contract.
 
 CI runs ``.ci/run``. It installs make and the Python packages, checks that
 every tool it calls is present, and runs ``make lint``, ``make test``,
