@@ -327,9 +327,13 @@ module mgz_bitdi_merge
   assign store_write = update_move && (update_hit_q || !update_whole_q);
   assign store_word  = forward_q ? forward_data_q : store_read_data;
 
+  // the update keeps its word while it waits for the output buffer, and
+  // takes an entry written in its read cycle from the forward register
   mgz_ram_1r1w #(
-      .DEPTH(STORE_ENTRIES),
-      .WIDTH(CHUNK_BITS)
+      .DEPTH            (STORE_ENTRIES),
+      .WIDTH            (CHUNK_BITS),
+      .HOLD             (1'b1),
+      .READ_DURING_WRITE(mgz_ram_pkg::RDW_UNDEFINED)
   ) u_store (
       .clk    (clk),
       .wr_en  (store_write),

@@ -291,9 +291,11 @@ module mgz_bitdi_rows
     end
   end
 
+  // a pop of the word pushed in the same cycle takes the bypass register
   mgz_ram_1r1w #(
-      .DEPTH(WAIT_DEPTH),
-      .WIDTH($bits(waiting_t))
+      .DEPTH            (WAIT_DEPTH),
+      .WIDTH            ($bits(waiting_t)),
+      .READ_DURING_WRITE(mgz_ram_pkg::RDW_UNDEFINED)
   ) u_wait (
       .clk    (clk),
       .wr_en  (wait_push),
