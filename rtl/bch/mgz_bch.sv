@@ -337,9 +337,11 @@ module mgz_bch
   // halves keep each array below the size that the RAM wrapper sends to a
   // macro
   for (genvar half = 0; half < LIST_HALVES; half++) begin : g_list_ram
+    // the correction reads its list once a frame and uses it on every group
     mgz_ram_1r1w #(
         .DEPTH(LIST_DEPTH),
-        .WIDTH(LIST_HALF_W)
+        .WIDTH(LIST_HALF_W),
+        .HOLD (1'b1)
     ) u_list_ram (
         .clk    (clk),
         .wr_en  (search_done),
