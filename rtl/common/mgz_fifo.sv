@@ -61,9 +61,11 @@ module mgz_fifo #(
     end
   end
 
+  // the bypass register takes the word pushed to the address being read
   mgz_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH            (DEPTH),
+      .WIDTH            (WIDTH),
+      .READ_DURING_WRITE(mgz_ram_pkg::RDW_UNDEFINED)
   ) u_ram (
       .clk    (clk),
       .wr_en  (push),
