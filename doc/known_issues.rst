@@ -193,13 +193,16 @@ Missed targets
   minutes.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (whole large build +4 ps, ``make
-  synth-top``; whole small build +11 ps, ``make synth-top-small``; the
+  synth-top``; whole small build +15 ps, ``make synth-top-small``; the
   README lists every unit), and every unit that was laid out meets it at
   both corners after routing (README, Layout). With ideal clocks and no
-  repair the bit deinterleaver misses by 26 ps alone (``make synth-bitdi``)
-  and the whole builds by 444 ps (large) and 260 ps (small), all on the same
-  path, from the sequential plan register (``plan_valid_s1``) into the
-  parity row store's staging word (``stage_data_q``), a subtract, an add and
+  repair the whole small build misses by 106 ps on the demapper's path from
+  its weight register (``weight_q``) into its partial metrics
+  (``part_low_s10``), which the demapper alone meets (+57 ps, ``make
+  synth-demap``). The bit deinterleaver misses by 26 ps alone (``make
+  synth-bitdi``) and the whole large build by 444 ps on the same path, from
+  the sequential plan register (``plan_valid_s1``) into the parity row
+  store's staging word (``stage_data_q``), a subtract, an add and
   a shift behind a high-fanout enable. Computing the remaining groups a
   stage early made the unit's figure worse (-97 ps) and was taken back. The
   boundary store merge, now in match, lookup and update stages, keeps
