@@ -334,6 +334,9 @@ boundary store data         yes     ``RDW_UNDEFINED``  the update keeps its word
                                                        forward register
 parity word queues          no      ``RDW_UNDEFINED``  a pop of the word pushed in the same
                                                        cycle takes the queue's bypass register
+FIFOs (``mgz_fifo``)        no      ``RDW_UNDEFINED``  the head takes a word pushed to the
+                                                       address being read from its bypass
+                                                       register
 BCH error lists             yes     ``RDW_NEVER``      read once a frame and used on every group
 ==========================  ======  =================  =========================================
 
