@@ -192,7 +192,7 @@ Missed targets
   bench's coverage build, one C++ file of which compiles for about 15
   minutes.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block (whole large build +4 ps, ``make
+  estimate of the laid-out block (whole large build +5 ps, ``make
   synth-top``; whole small build +15 ps, ``make synth-top-small``; the
   README lists every unit), and every unit that was laid out meets it at
   both corners after routing (README, Layout). With ideal clocks and no
@@ -200,7 +200,7 @@ Missed targets
   its weight register (``weight_q``) into its partial metrics
   (``part_low_s10``), which the demapper alone meets (+57 ps, ``make
   synth-demap``). The bit deinterleaver misses by 26 ps alone (``make
-  synth-bitdi``) and the whole large build by 444 ps on the same path, from
+  synth-bitdi``) and the whole large build by 363 ps on the same path, from
   the sequential plan register (``plan_valid_s1``) into the parity row
   store's staging word (``stage_data_q``), a subtract, an add and
   a shift behind a high-fanout enable. Computing the remaining groups a

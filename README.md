@@ -112,9 +112,9 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames, column-row frames back to back | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +4 ps | `make synth-top` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +5 ps | `make synth-top` |
 | the same, whole small build | 0 ps or more | +15 ps | `make synth-top-small` |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -444 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -363 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
 | the same, whole small build | 0 ps or more | -106 ps (demapper weighting, see the known issues) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers and macro models excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
 
@@ -135,12 +135,12 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | LDPC core | 460,251 | 78,991 | 199,769 (137,200) | +13 | +208 | `make synth-ldpc` |
 | BCH decoder | 179,812 | 9,821 | 24,538 | +64 | +226 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
-| whole large build | 1,167,582 | 214,060 | 598,517 (432,340) | +4 | -444 | `make synth-top` |
+| whole large build | 980,761 | 158,695 | 570,604 (432,340) | +5 | -363 | `make synth-top` |
 | whole small build | 656,987 | 123,987 | 408,534 (313,715) | +15 | -106 | `make synth-top-small` |
 
 Every figure above comes from one run of the final RTL with the constraints of
 `syn/mgz.sdc`, in which port delays count from a virtual clock at the
-registers, except the whole small build's, which were measured again once
+registers, except the whole builds', which were measured again once
 the RAM wrappers kept a hold register only where a consumer needs one. The
 whole large build misses with ideal clocks on the bit deinterleaver's path
 from its sequential plan register into the parity row store's staging word,
