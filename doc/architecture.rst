@@ -343,6 +343,8 @@ FIFOs (``mgz_fifo``)        no      ``RDW_UNDEFINED``  the head takes a word pus
                                                        address being read from its bypass
                                                        register
 BCH error lists             yes     ``RDW_NEVER``      read once a frame and used on every group
+hard-decision store banks   no      ``RDW_NEW_DATA``   a register readback may read the group
+                                                       that the decoder writes in the same cycle
 ==========================  ======  =================  =========================================
 
 ==========================  =========================  ==========================

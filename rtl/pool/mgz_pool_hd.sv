@@ -57,9 +57,12 @@ module mgz_pool_hd
     assign rb_hit = rb_valid_p0 && rb_slot_p0 == SLOT_W'(s);
 
     for (genvar w = 0; w < HD_WORDS; w++) begin : g_bank
+      // a register readback may read the group that the decoder writes in
+      // the same cycle, and must see a whole word
       mgz_ram_1r1w #(
           .DEPTH(GROUPS_NORMAL),
-          .WIDTH(BANK_BITS)
+          .WIDTH(BANK_BITS),
+          .READ_DURING_WRITE(mgz_ram_pkg::RDW_NEW_DATA)
       ) u_bank (
           .clk    (clk),
           .wr_en  (wr_valid_p0 && wr_slot_p0 == SLOT_W'(s) && wr_mask_p0[w]),
