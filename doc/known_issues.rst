@@ -81,10 +81,12 @@ Weaknesses found by probes
 
 These do not fail a test today.
 
-- With both lanes busy (``test-top-large input_rate``) the bit deinterleaver
-  refuses 16 header or table beats of the memory lane while a satellite frame
-  is in assembly, and the demapper in turn refuses 8. No cell is refused, so
-  the input rate holds, but those memory frames start a few cycles later.
+- In the large build (``make test-top-input_rate TB_CONFIG=large``) the bit
+  deinterleaver holds a memory frame's header until the column-row frame
+  before it has left the column delay line. It held 38 header or table beats
+  (20 of them while a satellite frame was in assembly), and the demapper in
+  turn refused 23. No cell is refused, so the input rate holds, but those
+  memory frames start up to 6 cycles later.
 - In the small build with both lanes, seven of the eight back-to-back memory
   frames of ``input_rate`` wait for a slot, so the check of the gap between
   memory frames rests there on ``input_rate_memory``, which checks it on four
@@ -111,7 +113,7 @@ These do not fail a test today.
   cycle that a full window would hide.
 - After frames of a code with high-degree layers, back-to-back frames of a
   low-degree code keep the long write-back latency until a gap in issue (the
-  first short rate-1/4 frame after normal rate-9/10 frames stalls 23 cycles in
+  first short rate-1/4 frame after normal rate-9/10 frames stalls 22 cycles in
   the large build, ``make test-decoder-hazard``). Write-back is one write a
   cycle in issue order and issue is one circulant a cycle, so the backlog
   drains only in cycles without issue. Removing it needs a write-back faster
@@ -171,6 +173,11 @@ These do not fail a test today.
   assertions ``a_squashed_app_write`` and ``a_squashed_hd_write`` in the
   decoder's bound checker fail on any write of such a circulant to the APP
   memory or the pool.
+- The parity-check invariant (every frame reported as converged satisfies
+  all parity checks of its code, checked with galois on the words read back
+  from the pool) is checked on the nine frames of ``modes_parity``, which
+  cover seven of the 22 team codes. The other top-level tests compare the
+  hard decisions with the model bit for bit and do not run the galois check.
 - The coalescing timeout is judged against the record's last write response
   with a margin of four cycles, because the completion itself is not seen at
   the ports.
@@ -245,10 +252,17 @@ Missed targets
   header and 64 table words still travel in the cell stream, so 65 cycles
   between frames carry no cell (1.2% of a normal 4096-QAM frame, 4.6% of a
   short one). Sending them on a side port into a second table register set
-  needs the bit deinterleaver to hold a second set too.
+  needs the bit deinterleaver to hold a second set too. Behind a column-row
+  frame the next header also waits for the column delay line (see the first
+  probe item), so in the large build memory frames on the memory lane alone
+  came 68 to 71 cycles apart (``make test-top-input_rate_memory
+  TB_CONFIG=large``). That test leaves the cycles of a gap in which a beat
+  was refused out of its bound of 65, so it passes with these gaps.
 - Accuracy: the 0.3 dB bound is measured on the reference model
   (``make accuracy``), which the decoder matches bit for bit on every tested
-  frame, and not on RTL simulations of 500 frames a point.
+  frame, and not on RTL simulations of 500 frames a point. It is measured
+  for QPSK on the short rate-1/2 and rate-9/10 codes only, which the
+  requirement names, and runs outside CI.
 
 Layout
 ------
@@ -306,8 +320,8 @@ Features not built yet
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
 - The bit deinterleaver keeps its column gathers and slots in flops by design,
   and has 56,090 flops in all (``make synth-bitdi``), not the tenth of the
-  earlier 192,000 that was asked for. The parity word queues add about 5,500
-  of them.
+  earlier 192,000 that was asked for. The parity word queues are among
+  them, and their share was not measured apart.
 - The RAM wrappers give the macros' own read contract, and only the
   boundary store data keeps a hold register in the macro mapping, as wide
   as its 144-bit word, because its update waits with the read data while

@@ -555,8 +555,7 @@ module tb_inpath;
     end
     // the runs that exist to reach a guard fail when it was never reached
     if (expect_stall[0] && stall_hazard == 0) fail("the parity band guard was never reached");
-    if (expect_stall[1] && stall_column == 0)
-      fail("the column-row slot-full stall was never reached");
+    if (expect_stall[1] && stall_column == 0) fail("the column-row unit never held a cell");
     if (expect_stall[2] && stall_header == 0) fail("no header waited for the lane's last cells");
     if (expect_stall[3] && stall_setup == 0) fail("no close waited for the column setup");
     if (expect_stall[4] && flush_at_start == 0)

@@ -82,9 +82,9 @@ both builds:
   rewritten while frames flow, pause and flush, readback of any pool slot,
   statistics, interrupt coalescing by count and timeout, and the error
   interrupt with its cause register;
-- every frame reported as converged at the top level satisfies all parity
-  checks of its code, checked with galois on the words read back from the
-  pool (``modes_parity``);
+- the converged frames of ``modes_parity`` (nine frames of seven team codes)
+  satisfy all parity checks of their code, checked with galois on the words
+  read back from the pool;
 - all streams and both lanes at full offered load with hard frames, so that
   the pool fills, satellite frames are dropped for want of a slot and memory
   frames wait, with every drop counted by cause and no frame lost,
