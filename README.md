@@ -32,12 +32,14 @@ ASAP7 with a 225 MHz satellite port clock.
 ## Use
 
 ```
-make lint      # Verilator -Wall and slang on both builds
+make lint      # Verible format check, Verilator -Wall and slang on both builds
+make format    # format every SystemVerilog file with rtl/lint/verible_format.flags
 make test      # model self-tests, unit benches and top-level tests
 make elab      # synthesis-tool check for latches, loops and undriven nets
 make mutants   # deliberate test bugs of dv/mutants/mutants.tsv, one at a time
 make formal    # SymbiYosys proofs at small sizes
 make coverage  # Verilator line, branch and cover-point coverage of the RTL
+make synth     # synthesis of both whole builds and every unit
 make pnr       # layout, signoff figures and equivalence of every layout run
 make gate-reset      # synthesized small build from unknown state, control outputs known after reset
 make test-verilator  # one frame test on a Verilator build of the small top
@@ -49,6 +51,22 @@ CI runs `.ci/run`, which installs the Python packages (NumPy, galois 0.4.11,
 pytest) and runs lint, test, elab, the mutants, the proofs, the Verilator
 frame test and coverage side by side on every core. Its steps and times are
 given in `doc/verification.rst`. `make pnr` runs outside CI.
+
+## Release 1.0
+
+This is release 1.0, the first release. Its VERSION register (0x01C) reads
+0x00010000 (`doc/interface.rst`, `include/mgz_regs.h`). It contains every
+feature of the list below in both builds, with the results that follow.
+
+It does not contain the requirements' later work: two-dimensional demapping
+of rotated constellations, a hardware time and cell deinterleaver over an
+LPDDR interface, a second 360-lane core with per-stream completion
+reordering, baseband descrambling and mode adaptation to transport-stream
+and GSE output, and iterative demapping with decoder feedback. Column-row
+deinterleaving with parity reordering is served for the DVB-S2 shapes only.
+The codes and tables are the team's own and make no claim of conformance.
+The targets that it misses and its known weaknesses are listed in
+`doc/known_issues.rst`.
 
 ## Features
 
