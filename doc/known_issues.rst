@@ -107,8 +107,20 @@ These do not fail a test today.
   at most its last iteration pending), which runs in the sequencer's bound
   checker in every simulation and in the hazard proof. That proof is bounded
   (see the formal line below), so the argument above, not the proof, covers
-  frames longer than its depth. Should the result latency grow, the stop
+  frames longer than its depth. The harness states the argument as helper
+  invariants for k-induction (``ITERATION_HELPERS``), which hold to depth 10
+  but are not yet inductive. Should the result latency grow, the stop
   decision must wait for the result instead.
+- The hazard harness's write-back environment holds 16 writes. In the small
+  build a stopped frame can leave a run of four circulants, 16 quarter
+  writes, unwritten behind it while the next frame issues, so a trace longer
+  than the bound of 18 cycles can overflow the environment and fail
+  ``a_env_room`` without any fault in the sequencer. An induction run of
+  the small build stopped on ``a_env_room`` in such a state, and counting
+  shows that up to 32 writes can be outstanding there (at most one run
+  per group and four descriptors a list, for the back and the front frame).
+  No trace from reset was run to show it. The bounded proof does not reach
+  it, and a complete proof would need an environment of 32 entries.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved: at most
@@ -164,10 +176,14 @@ Missed targets
 --------------
 
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
-  column groups), not complete. On the hazard harness, k-induction at
-  depth 10 with its helper invariants fails its induction step on
+  column groups), not complete. ``abc pdr`` timed out after 15 minutes, and
+  k-induction at depth 10 failed its induction step on
   ``a_back_no_speculation``, which rests on the iteration structure of whole
-  frames, and ``abc pdr`` timed out after 15 minutes. The 12-lane proof of
+  frames. With that structure written as further helper invariants
+  (``large_induct`` and ``small_induct`` in ``hazard.sby``, not run by
+  ``make formal``), the base case holds to depth 10 in both builds, but the
+  induction step still fails, now on ``a_env_room``, for want of a bound on
+  each group's writes in flight. The 12-lane proof of
   the four-word shift covers the issue decode and the rotator, not the rest
   of ``mgz_ldpc``, which elaborates at 360 and 90 lanes alone.
 - Formal: of the pool's eleven properties, only ``a_alloc_answer`` and

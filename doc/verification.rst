@@ -301,16 +301,44 @@ within a frame nor across a frame switch, and a group's later quarters and
 repeats follow their run without a gap. A frame behind the front one has at
 most its last iteration pending (``a_back_no_speculation``), which is why the
 sequencer has no restart of a frame behind a converged one. These proofs are
-bounded, at 15 cycles in the large build and 18 in the small one, and took
-one to four minutes each on the shared machine. Two attempts at a complete
-proof failed. With the helper invariants of the harness (the ``i_*``
+bounded, at 15 cycles in the large build and 18 in the small one.
+
+Three attempts at a complete proof failed. ``abc pdr`` on the harness timed
+out after 15 minutes. With the helper invariants of the harness (the ``i_*``
 assertions, which tie the sequencer's counters, window and fetch to the
-environment), k-induction at depth 10 in the small build fails its induction
-step on
+environment), k-induction at depth 10 failed its induction step on
 ``a_back_no_speculation``, whose argument rests on whole iterations: every
 iteration reads the group of the previous iteration's last write, so the
-stop decision never comes before the previous result. ``abc pdr`` on the
-same harness timed out after 15 minutes.
+stop decision never comes before the previous result. The third attempt
+states that argument as further helper invariants, which the tasks
+``large_induct`` and ``small_induct`` of ``hazard.sby`` elaborate with the
+parameter ``ITERATION_HELPERS`` set. Each write in the environment carries a
+tag of its frame. For each frame, the iterations started and not yet
+reported equal its iteration ends still in the write-back pipeline, plus one
+for the front frame's open iteration (``i_front_ends`` and ``i_back_ends``).
+At most one iteration end of the front frame is issued or queued, and an
+older one is then already landing or reported (``i_ends_order``). While that
+end is queued, the open iteration has not issued its group, the entry that
+closed the previous iteration is still in the window or not yet fetched
+(``i_mark_waiting``), and the open iteration does not end (``i_ends_wait``).
+The rest describe the fetch and the window: requests follow the list in
+order pass after pass, each entry's descriptor is the store's entry at its
+list position, layers follow one another with consecutive sequence numbers,
+the entries of a frame fetched ahead follow those of the front frame, and
+the passes requested for the front frame are either issued or still have
+their last descriptor in the fetch or the window (``i_front_passes``). All of
+them hold in the base case to depth 10 in both builds. The induction step
+still fails. With the last of these invariants in place, both tasks stop on
+``a_env_room`` (no issue meets a full environment), which needs a bound on
+each group's writes in flight that has not been written. In the small build
+that bound is above the environment's 16 entries (see the known issues). The
+tasks took 143 s of wall time and 136 s of CPU time (large) and 90 s and
+93 s (small), confined to six cores of the shared machine beside one other
+proof. These invariants
+look inside the sequencer and depend on the environment's tags, so they are
+harness-only and do not run in simulation. ``make formal`` leaves them out,
+because they raised the wall time of the bounded tasks from 30 s and 69 s,
+run one at a time, to 391 s and 533 s, run side by side.
 
 The bound covers the cases that the properties name because every one of them
 occurs within it, as the reach checks show: a frame that waits on the
