@@ -142,6 +142,12 @@ These do not fail a test today.
   per group and four descriptors a list, for the back and the front frame).
   No trace from reset was run to show it. The bounded proof does not reach
   it, and a complete proof would need an environment of 32 entries.
+- The hazard harness's environment may report an iteration end in the cycle
+  of a table-error squash, and the squash does not clear its hard-decision
+  delay line, so a late notice could count against the next frame taken and
+  move that frame's report. This was read off the harness and not confirmed
+  by a trace. It bears on how far the bounded proofs model the decoder, not
+  on the RTL.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved: at most
