@@ -173,10 +173,19 @@ Missed targets
 - Formal: of the pool's eleven properties, only ``a_alloc_answer`` and
   ``a_grant_range`` are proved complete (``pool_answer``). The ownership,
   decoder-order, BCH-order and output-order proofs stay bounded at depths 14,
-  10, 11 and 12 (``make formal``). Property-directed reachability and
-  k-induction at depth 14 both stopped at a 15-minute limit, because no
-  invariant tying the pool's chunk, decode and order queues and per-stream
-  lists to the checker's record of each frame was written.
+  10, 11 and 12 (``make formal``). The harness now holds helper invariants
+  that tie the pool's chunk, decode and order queues and done lists to the
+  checker's record of each frame, checked bounded at depth 8
+  (``pool_invariants``), but the induction step with them did not finish:
+  the ownership step at depth 1 was stopped after 16 minutes without an
+  answer, and the order step after 19 minutes (:doc:`verification`).
+- The pool's order checker numbers ends and admissions modulo 32. A frame
+  that waits for the decoder while 31 other frames end, aborted ones
+  included, or for the output unit while 31 more frames of its stream are
+  admitted, is then ordered wrongly, so ``a_decode_order`` or
+  ``a_out_order`` can report a false error or miss a real one. Whether a
+  test reaches such a wait was not checked. The order proofs exclude it by a
+  harness rule.
 - The pool proofs hold flush, pause and bypass off, keep frame fields other
   than stream, lane, size and a 4-bit index at zero, and leave the stores, the
   readback window and the first-touch and hard-decision ports idle. The same

@@ -361,15 +361,58 @@ The answer proof (``pool_answer``) is complete: k-induction at depth 3 proves
 ``a_alloc_answer`` and ``a_grant_range`` for every trace. The other proofs are
 bounded and check their own group of properties, so the solver sees a smaller
 cone. The ownership proof also drops the rule that a stream's frames end in
-order, which only widens what it covers. Two attempts to complete the
-ownership proof failed. Property-directed reachability (``abc pdr``) was
-stopped at its 15-minute limit at frame 10, and k-induction at depth 14
-without helper invariants did not finish in 15 minutes either. The harness
-tracks each subslot at the ports, while the pool keeps the same frame in its
-chunk queue, decode queue, order queue and per-stream linked lists. An
-inductive invariant must tie every entry of those structures to the checker's
-record of the frame, and it was not written. The order proofs depend on the
-same structures.
+order, which only widens what it covers.
+
+The harness also holds helper invariants for an induction, the ``i_*``
+assertions of ``mgz_pool_formal.sv``. They look inside the pool by
+hierarchical reference, so they stay in the harness and do not run in
+simulation. They state that:
+
+- the pool's state of every subslot is one that the checker's record allows
+  (a free subslot is free or has a grant answer on its way, an ended one has
+  its end chunk in the chunk queue or waits in the decode queue, a decoding or
+  decoded one waits in the order queue at or after the BCH pointer, one in the
+  BCH unit lies before that pointer and in the BCH unit's list, and a
+  corrected one lies before it or in its stream's done list), and the pool
+  holds the recorded stream, size and index of every frame
+- every valid entry of the decode and order queues names a subslot of the
+  pool, no subslot twice, each queue's count equals the number of its members,
+  and the pointers lie the counts apart
+- each stream's done list matches a copy that the harness keeps, which fixes
+  its head, its tail and every link, and no subslot stands in two places
+- a normal frame holds quarter 0 of its slot alone, and short frames the
+  other quarters
+- in the order proofs, the checker's end, decode and admission numbers of any
+  two waiting frames are ordered as the frames stand in the pool's queues
+
+The checker numbers ends, decodes and admissions modulo 32, so it orders two
+frames correctly only while neither has waited through 31 such events.
+Decodes cannot pile up that far, because the order queue holds every frame
+taken after a waiting one. Ends and admissions can, because an aborted frame
+takes a number and leaves no entry behind. The order invariants therefore rest
+on two harness rules: an end chunk is offered only while every frame waiting
+for the decoder ended fewer than 31 ends ago, and a slot request only while
+every frame of its stream still held was admitted fewer than 30 admissions
+ago. Neither rule can bind within the depths below.
+
+The ownership and order proofs stay bounded, because the induction with these
+invariants did not finish. Earlier attempts without them, ``abc pdr`` and
+k-induction at depth 14, each stopped at a 15-minute limit. Every
+counterexample of the induction step was read from its trace and answered by a
+stronger invariant: the skip flag of a filling subslot, the answer register
+and its subslot, the quarters of a slot that holds a normal frame, an output
+pop that names a subslot outside the done list, and a done list that closes on
+itself, which the harness's copy of the lists rules out. The counts of the
+queue members were added so that the solver needs no pigeonhole argument when
+a queue is full. With the full set, the step at depth 1 of the ownership proof
+(task ``grant_step`` of ``pool.sby``, smtbmc with Bitwuzla) was stopped after
+16 minutes on two cores of the shared machine without an answer. Yices, and
+Bitwuzla on bit-vector state, were stopped after 3 and 4 minutes, and
+``abc pdr`` on the same set after 10 minutes, at frame 8 without converging.
+The step of the order proofs (task ``order_step``, with every property and
+invariant, Bitwuzla) was stopped after 19 minutes without an answer. Neither
+task is run by ``make formal``. Instead ``pool_invariants`` checks every invariant and
+property together, bounded at depth 8.
 
 A bounded proof covers every trace up to its depth. The reach check shows the
 step at which each case first occurs, and every bound includes the cases its
@@ -391,11 +434,12 @@ proof              depth  case it must contain                         first rea
                           again, a pop and a free
 =================  =====  ===========================================  ==================
 
-All six pass (``make formal``). At a load average of about 40 on the shared
-8-core machine their CPU times were 204 seconds for the ownership proof, 10,
-9 and 43 for the decoder, BCH and output proofs, 40 for the reach check and
-6 for the answer proof (764 seconds of wall time for the ownership proof and
-under 100 for each of the others).
+All seven pass (``make formal``). On two cores of the shared 8-core machine
+(``taskset -c 2,3``), at a load average of about 18, their CPU times were 140
+seconds for the ownership proof, 33, 33 and 77 for the decoder, BCH and output
+proofs, 103 for the reach check, 104 for the invariant check and 23 for the
+answer proof, with wall times within 6 seconds of these. Each has a limit of
+1,800 seconds in ``pool.sby``, and the invariant check one of 900.
 
 
 Gate-level simulation
