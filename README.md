@@ -107,9 +107,11 @@ both builds:
   the pool fills, satellite frames are dropped for want of a slot and memory
   frames wait, with every drop counted by cause and no frame lost,
   duplicated or reordered (``random_full``);
-- RAM wrappers that rely on nothing the PDK macros' views leave undefined,
-  checked with macro models that give unknown data there
-  (``make test-top-macros``).
+- RAM wrappers with the PDK macros' own read contract, widened by a hold
+  register or a write bypass only in the instances whose consumer needs it;
+  outside its contract a wrapper gives unknown read data in simulation in
+  both mappings, and a bound checker asserts that no other instance reads
+  the word being written (``make test-ram``, ``make test-top-macros``).
 
 What is not built or not yet checked is listed in `doc/known_issues.rst`.
 
@@ -130,10 +132,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames, column-row frames back to back | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +47 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +13 ps | `make synth-top-small` |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -109 ps (output unit, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -243 ps (bit deinterleaver parity staging) | `make synth-top-small` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +9 ps | `make synth` (`make synth-top`) |
+| the same, whole small build | 0 ps or more | +7 ps | `make synth` (`make synth-top-small`) |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -244 ps (pool decode read into the sequencer's first-touch flags, see the known issues) | `make synth` (`make synth-top`) |
+| the same, whole small build | 0 ps or more | -154 ps (bit deinterleaver parity staging) | `make synth` (`make synth-top-small`) |
 | line and branch coverage of the RTL, bound checkers and macro models excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
@@ -144,24 +146,29 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| registers | 68,144 | 15,595 | 53,040 (41,508) | +12 | +38 | `make synth-regs` |
-| cell input | 15,978 | 3,449 | 17,513 (15,135) | +35 | +149 | `make synth-cellin` |
-| demapper | 107,242 | 20,871 | 15,193 | +31 | +57 | `make synth-demap` |
-| bit deinterleaver | 228,813 | 56,092 | 52,953 (19,722) | +9 | +72 | `make synth-bitdi` |
-| pool | 102,048 | 25,361 | 233,919 (218,775) | +3 | +98 | `make synth-pool` |
+| registers | 68,648 | 15,511 | 53,070 (41,508) | +60 | +113 | `make synth-regs` |
+| cell input | 14,489 | 3,146 | 17,338 (15,135) | +30 | +180 | `make synth-cellin` |
+| demapper | 107,020 | 20,871 | 15,172 | +3 | +70 | `make synth-demap` |
+| bit deinterleaver | 221,811 | 54,922 | 52,357 (19,722) | +26 | +105 | `make synth-bitdi` |
+| pool | 53,212 | 10,127 | 226,586 (218,775) | +2 | +28 | `make synth-pool` |
 | sequencer | 11,531 | 2,328 | 1,787 | +21 | +137 | `make synth-seq` |
-| LDPC core | 460,251 | 78,991 | 199,769 (137,200) | +13 | +208 | `make synth-ldpc` |
-| BCH decoder | 179,812 | 9,821 | 24,538 | +64 | +226 | `make synth-bch` |
+| LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
+| BCH decoder | 179,166 | 9,821 | 24,516 | +97 | +239 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
-| whole large build | 1,169,263 | 214,061 | 598,697 (432,340) | +47 | -109 | `make synth-top` |
-| whole small build | 723,387 | 143,623 | 418,569 (313,715) | +13 | -243 | `make synth-top-small` |
+| whole large build | 987,824 | 160,880 | 571,754 (432,340) | +9 | -244 | `make synth-top` |
+| whole small build | 659,779 | 125,080 | 409,044 (313,715) | +7 | -154 | `make synth-top-small` |
 
-Every figure above comes from one run of the final RTL with the constraints of
-`syn/mgz.sdc`, in which port delays count from a virtual clock at the
-registers. With ideal clocks the whole large build misses in the output
-unit, and the whole small build on the bit deinterleaver's path from its
-sequential plan register into the parity row store's staging word, which the
-unit meets alone.
+Every figure above comes from one run of `make synth` on the final RTL, with
+the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
+clock at the registers. Every unit meets the clock alone, with ideal clocks
+too. With ideal clocks the whole large build misses on the path from the
+pool's decode read register into the sequencer's first-touch flags, and the
+whole small build on the bit deinterleaver's path from its configuration
+register into the parity row store's staging word.
+Before the RAM wrappers kept their hold registers and write copies only where
+a consumer needs them, the same targets gave 214,060 flops and 598,517 um^2
+for the whole large build and 143,622 flops and 418,669 um^2 for the whole
+small build, so the change took off 53,180 and 18,542 flops.
 The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
