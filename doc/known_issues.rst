@@ -252,32 +252,27 @@ Missed targets
   bench's coverage build, one C++ file of which compiles for about 15
   minutes.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block (whole large build +47 ps, ``make
-  synth-top``; whole small build +13 ps, ``make synth-top-small``; the
-  README lists every unit), and every unit that was laid out meets it at
-  both corners after routing (README, Layout). With ideal clocks and no
-  repair the bit deinterleaver meets it alone with 72 ps (``make
-  synth-bitdi``), but the whole builds miss by 109 ps (large) and 243 ps
-  (small). The small build misses on the bit deinterleaver's path from the
-  sequential plan register (``plan_s1``) into the parity row store's
-  staging word (``stage_data_q``), a subtract, an add and a shift behind
-  plan bits that fan out to both lanes' writers.
-  The large build misses in the output unit, from ``last_stream_q[1]`` to
-  ``last_stream_q[0]``, and its worst path into the bit deinterleaver keeps
-  88 ps (``make synth-top-paths PATH_UNITS=u_bitdi``, on the netlist of
-  ``make synth-top``). Each lane's sequential parity write has an enable
-  register of its own, decoded a stage earlier, which took the plan's valid
-  bit off this path. Computing the remaining groups a stage early made the
-  unit's figure worse (-97 ps) and was taken back. The boundary store merge,
-  now in match, lookup and update stages, keeps 366 ps. The other units meet
-  the ideal clock, the BCH decoder with 226 ps (``make synth-bch``) and the
-  sequencer with 137 ps (``make synth-seq``) and 71 ps at 90 lanes (``make
-  synth-seq-small``). The ideal-clock figures of one unit moved by up to
-  100 ps between runs of nearly the same RTL, and the BCH decoder's went
-  from +176 ps to -108 ps when only its list read enable changed (before
-  its pending-root loop was pipelined), so margins of this size are not
-  firm. At the estimate the pool keeps only 3 ps and the bit deinterleaver
-  9 ps.
+  estimate of the laid-out block, and every unit meets it alone with ideal
+  clocks too (one run of ``make synth`` on the final RTL, README). Every
+  layout run meets it at both corners after routing (README, Layout). With
+  ideal clocks and no repair the whole builds still miss, by 244 ps (large)
+  and 154 ps (small). The small build misses on the bit deinterleaver's
+  path from its configuration register (``cfg_q``) into the parity row
+  store's staging word (``stage_data_q``), a subtract, an add and a shift
+  behind plan bits that fan out to both lanes' writers. The bit
+  deinterleaver alone now keeps 105 ps, since each lane's sequential parity
+  write has an enable register of its own, decoded a stage earlier, which
+  took the plan's shared valid bit off this path (it missed by 26 ps
+  before). Computing the remaining groups a stage early had made the unit's
+  figure worse (-97 ps) and was taken back. The large build misses on the
+  path from the pool's decode read register (``decode_rd_q``) into the
+  sequencer's first-touch flags (``touched_q``), which crosses two units.
+  The whole-build ideal-clock figures move between runs of nearly the same
+  RTL: runs of the large build made while these changes were tested gave
+  -109 ps in the output unit and -363 ps on the bit deinterleaver path, and
+  one unit's figure has moved by up to 100 ps before, so margins of this
+  size are not firm. At the estimate the pool keeps only 2 ps and the
+  demapper 3 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
