@@ -5,6 +5,12 @@ VERILATOR ?= verilator
 SLANG ?= slang
 BUILDS := large small
 
+# one C++ file for each piece of Verilator's output, so that a model's
+# compiles spread over the cores; with build jobs given, Verilator otherwise
+# merges them into one file a job, and one such file of the decoder bench
+# compiled for over 20 minutes
+VERILATOR_SPLIT := --output-groups 0 --output-split-cfuncs 20000
+
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_FLAGS := rtl/lint/verible_format.flags
 SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))

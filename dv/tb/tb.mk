@@ -43,12 +43,12 @@ tb_files = $(if $(filter 1,$(TB_RAM_MACROS)),+define+MGZ_RAM_MACROS $(sort $(wil
 # is not needed; lint of the design is the lint target's job
 TB_VERILATOR_FLAGS = --binary --timing --assert --no-sched-zero-delay \
 	--x-initial unique --x-assign unique --timescale 1ps/1ps \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb -j 0
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb -j 0 $(VERILATOR_SPLIT)
 
-TEST_VECTORS += tb-vectors
+TEST_VECTORS += tb-vectors-strict
 TEST_PREPARE += tb-vectors
 
-.PHONY: lint-tb tb-build tb-vectors test-top test-top-verilator test-top-large test-top-sim test-top-macros test-top-macros-run test-top-macros-large $(addprefix test-top-,$(TOP_TESTS))
+.PHONY: lint-tb tb-build tb-vectors tb-vectors-strict test-top test-top-verilator test-top-large test-top-sim test-top-macros test-top-macros-run test-top-macros-large $(addprefix test-top-,$(TOP_TESTS))
 
 # the binary takes the time the build started, so a source edited during
 # the long C++ compile makes the next run build again
@@ -64,11 +64,15 @@ tb-build:
 	-@$(MAKE) --no-print-directory $(TB_OBJ)/Vtb
 
 # steps that run side by side take the lock in turn, so the vectors are
-# made once
-tb-vectors:
+# made once; the tests fail by themselves without them, while test-vectors
+# fails at once
+tb-vectors-strict:
 	@mkdir -p $(TB_DIR)
-	-@flock $(TB_DIR)/vectors.lock $(MAKE) --no-print-directory $(MODEL_VECTOR_STAMP) > $(TB_DIR)/vectors.log 2>&1 || \
-	  echo "vector generation failed, see $(TB_DIR)/vectors.log"
+	@flock $(TB_DIR)/vectors.lock $(MAKE) --no-print-directory $(MODEL_VECTOR_STAMP) > $(TB_DIR)/vectors.log 2>&1 || \
+	  { echo "vector generation failed, see $(TB_DIR)/vectors.log"; exit 1; }
+
+tb-vectors:
+	-@$(MAKE) --no-print-directory tb-vectors-strict
 
 # Verilator's run and the project simulator's run of the same sources;
 # TOP_SIM_RUN and TOP_SIM_SEED, the project simulator's command and seed

@@ -20,7 +20,7 @@ BCH_RTL := \
 BCH_TB := rtl/bch/mgz_bch_chk.sv dv/unit/bch/tb_bch.sv
 
 BCH_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -Wno-lint -Wno-style --top-module tb_bch -j 2 --output-split 3000
+  -Wno-fatal -Wno-lint -Wno-style --top-module tb_bch -j 2 --output-split 3000 $(VERILATOR_SPLIT)
 
 # build name, LANES, CHIEN_PAR, ready percentages of the read port and the output
 BCH_RUNS := large:360:90:70:60 small:90:30:50:35 large_full:360:90:100:100
@@ -61,7 +61,7 @@ $(BCH_BUILD)/bm_vectors.txt: dv/unit/bch/bm_vectors.py
 $(BCH_BUILD)/bm/Vtb_bch_bm: $(BCH_BM_RTL) $(BCH_BM_TB)
 	@mkdir -p $(BCH_BUILD)
 	$(BCH_VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_bch_bm -j 2 --Mdir $(BCH_BUILD)/bm \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module tb_bch_bm -j 2 $(VERILATOR_SPLIT) --Mdir $(BCH_BUILD)/bm \
 	  $(BCH_BM_RTL) $(BCH_BM_TB) > $(BCH_BUILD)/bm.build.log
 
 $(BCH_BUILD)/large/Vtb_bch: $(BCH_RTL) $(BCH_TB)

@@ -23,7 +23,7 @@ CELLIN_RTL := \
 CELLIN_TB := rtl/cellin/mgz_cellin_chk.sv $(CELLIN_DIR)/tb_cellin.sv
 
 # testbench style warnings are not lint findings of the design
-CELLIN_VFLAGS := --binary --build-jobs 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+CELLIN_VFLAGS := --binary --build-jobs 2 $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique -Wno-TIMESCALEMOD -I$(CELLIN_DIR) --top-module tb_cellin
 CELLIN_PARAMS_large := -GSTREAMS=8 -GSLOTS=6
 CELLIN_PARAMS_small := -GSTREAMS=2 -GSLOTS=3

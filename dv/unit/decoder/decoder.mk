@@ -24,7 +24,7 @@ DECODER_GEN := $(DECODER_DIR)/gen_vectors.py $(DECODER_DIR)/ref_decoder.py \
 DECODER_SEED ?= 1
 DECODER_JOBS ?= 2
 DECODER_VLT := verilator --binary --assert --x-initial unique --x-assign unique \
-  -Wno-fatal -j $(DECODER_JOBS) --top-module tb_decoder
+  -Wno-fatal -j $(DECODER_JOBS) $(VERILATOR_SPLIT) --top-module tb_decoder
 
 # throughput runs: every frame back to back, no mid-run reset, and the
 # requirement's limits on the hazard share (at most) and issue share (at least)
@@ -65,17 +65,19 @@ else
 	flock $(DECODER_OUT)/issue.lock $(MAKE) --no-print-directory VECTOR_LOCKED=1 $@
 endif
 
-# the throughput runs simulate 40 frames each, so the decoder keeps
-# Verilator's own optimization, unlike the other benches' coverage builds;
-# a -CFLAGS level would also reach the large initialization files, which
-# Verilator compiles without optimization, and took minutes a file at -O1
+# the throughput runs simulate 40 frames each, so the decoder's C++ is
+# optimized, unlike the other benches' coverage builds. Only the fast-path
+# files get -O1, because a -CFLAGS level would also reach the large
+# initialization files. Verilator's default of -Os took five times the CPU
+# time to compile the large build, and its runs were twice as slow.
 DECODER_COV := --coverage-line --coverage-user
+DECODER_OPT := -MAKEFLAGS OPT_FAST=-O1
 
 $(DECODER_OUT)/large/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) $(DECODER_COV) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
+	$(DECODER_VLT) $(DECODER_COV) $(DECODER_OPT) -GLANES=360 -Mdir $(DECODER_OUT)/large $(DECODER_SRC)
 
 $(DECODER_OUT)/small/Vtb_decoder: $(DECODER_SRC)
-	$(DECODER_VLT) $(DECODER_COV) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
+	$(DECODER_VLT) $(DECODER_COV) $(DECODER_OPT) -GLANES=90 -Mdir $(DECODER_OUT)/small $(DECODER_SRC)
 
 # $(1) build, $(2) vector set, $(3) log name, $(4) extra options
 define decoder_exec

@@ -23,7 +23,7 @@ INPATH_CHK := rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
   rtl/bitdi/mgz_bitdi_merge_chk.sv
 
 # testbench style warnings are not lint findings of the design
-INPATH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+INPATH_VFLAGS := --binary $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --top-module tb_inpath
 
 # scenario:seed:plusargs; no_stall=1 runs hold the pool ready and require one

@@ -20,7 +20,7 @@ POOLOUT_TB := rtl/pool/mgz_pool_order_pkg.sv rtl/pool/mgz_pool_order_chk.sv rtl/
 POOLOUT_INC := $(wildcard $(POOLOUT_DIR)/*.svh)
 
 # bench style warnings are not design lint findings; the design is linted by make lint
-POOLOUT_VFLAGS := --binary -j 2 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+POOLOUT_VFLAGS := --binary -j 2 $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --x-initial unique --x-assign unique --timescale 1ns/1ps -I$(POOLOUT_DIR) --top-module tb_poolout
 
 .PHONY: test-poolout test-poolout-large test-poolout-small

@@ -9,7 +9,7 @@ RAM_BUILD := $(BUILD)/ram
 RAM_RTL := rtl/common/mgz_ram_pkg.sv rtl/common/mgz_ram_sp.sv rtl/common/mgz_ram_1r1w.sv $(wildcard rtl/common/macros/*.sv)
 RAM_TB := dv/unit/ram/tb_ram_sp_pair.sv dv/unit/ram/tb_ram_1r1w_pair.sv dv/unit/ram/tb_ram.sv
 RAM_SEED ?= 7
-RAM_VFLAGS := --binary --build-jobs 2 --timing --assert --x-initial unique --x-assign unique \
+RAM_VFLAGS := --binary --build-jobs 2 $(VERILATOR_SPLIT) --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_ram
 
 .PHONY: test-ram

@@ -7,7 +7,7 @@ REGS_RTL := rtl/common/mgz_pkg.sv rtl/common/mgz_ram_pkg.sv rtl/regs/mgz_regs_pk
 	rtl/regs/mgz_regs_chk.sv
 REGS_TB := dv/unit/regs/tb_regs.sv
 REGS_SEED ?= 7
-REGS_VFLAGS := --binary --build-jobs 2 --timing --assert --x-initial unique --x-assign unique \
+REGS_VFLAGS := --binary --build-jobs 2 $(VERILATOR_SPLIT) --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_regs
 REGS_PARAMS_large :=
 REGS_PARAMS_small := -GSTREAMS=2 -GSLOTS=3 -GLANES=90 -GCHIEN_PAR=30
