@@ -183,14 +183,14 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: ``.ci/run`` took 64 minutes confined to two cores on the tree
-  before the last changes, within the limit of 80 but not the aim of 30
-  (:doc:`verification`). The final tree took 51 minutes on four cores and
-  was not timed on two. Its steps used 7,537 s of CPU time against 6,230 s
-  before, measured beside layout runs, so a two-core run may come near the
-  limit of 80 minutes. ``make test`` takes most of it, led by the decoder
-  bench's coverage build, one C++ file of which compiles for about 15
-  minutes.
+- CI time: ``.ci/run`` took 94 minutes confined to two cores before its
+  Verilator builds were split and the decoder bench's C++ was compiled at
+  ``-O1``, over the limit of 80 minutes and far from the aim of 30
+  (:doc:`verification`). A two-core run with those changes, beside other
+  work on the rest of the machine, was not timed to its end, so the limit is
+  not shown to be met. In that run ``make test`` was still making its shared
+  builds after 30 minutes, and ``make formal`` and ``make mutants`` used
+  twice and five times the CPU time of the earlier tree.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (whole large build +4 ps, ``make
   synth-top``; whole small build +11 ps, ``make synth-top-small``; the

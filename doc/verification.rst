@@ -61,67 +61,83 @@ the macros' Liberty views define none of these, so a unit that relied on
 them would fail there. The RAM bench runs both mappings side by side.
 
 CI runs ``.ci/run``. It installs make and the Python packages, checks that
-every tool it calls is present, and runs ``make lint``, ``make test``,
-``make elab``, ``make mutants``, ``make mutants-equiv``, ``make formal``,
-``make test-verilator`` and ``make coverage``. The steps run side by side,
-each with its log in ``build/ci``. ``make coverage`` starts when ``make
-test`` and ``make test-verilator`` have finished, because it reuses their
-builds. The run fails when any step fails, and it ends with each step's exit
-code, wall time and CPU time.
+every tool it calls is present, and makes the vector sets that the steps
+share, first and alone, because the BCH set takes about 4.5 GB while it is
+made. The run stops there and fails if any set fails to build. It then runs
+``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make
+mutants-equiv``, ``make formal``, ``make test-verilator`` and ``make
+coverage`` side by side, each with its log in ``build/ci``. Coverage reuses
+the builds of the other steps, so its top-level tests start once ``make
+test-verilator`` has built their model, and its unit benches and report once
+``make test`` has finished. The run fails when any step fails, and it ends
+with each step's exit code, wall time and CPU time.
 
 Within the steps the work is spread over the cores that ``nproc`` reports.
 ``make test`` makes the builds and vector sets that its suites share with
 ``make -j`` first, then runs the suites side by side (``TEST_JOBS``). The
 top-level tests run ``TB_JOBS`` at a time, one simulator thread each, and
 ``make mutants`` runs ``MUTANT_JOBS`` mutants at a time, each test stopping
-at its first failing run. Every unit bench is built once under Verilator,
-with coverage and its C++ at ``-O0`` (the decoder, whose throughput runs
-are long, keeps Verilator's default optimization), and the same build serves
-``make test`` and ``make coverage``. ``make test-verilator`` builds the small top under
-Verilator with coverage and its C++ at ``-O0``, and runs ``mem_qpsk`` on it,
-so the testbench keeps building and running in Verilator as well as in the
-project's simulator. ``make coverage`` reuses that build and that run.
+at its first failing run.
 
-The final tree passed one run of ``.ci/run`` on a clean clone with an empty
-``HOME`` and ``CI=true``, confined to four cores (``taskset -c 0-3``) while
-layout runs used the other four of the same 8-core machine: 3,054 s (51
-minutes) in all, the vector sets first in 64 s. Its steps took, wall and
-CPU: ``lint`` 202 s and 80 s, ``elab`` 13 s and 4 s, ``mutants`` 152 s and
-189 s, ``mutants-equiv`` 108 s and 35 s, ``formal`` 468 s and 243 s,
-``test-verilator`` 799 s and 736 s, ``test`` 2,215 s and 4,620 s, and
-``coverage`` 770 s and 1,630 s, 7,537 s of CPU time in all. It was not
-timed on two cores. The figures below are those of the tree before the last
-layout, sequencer, pool, bit deinterleaver and BCH changes and before
-``frame_errors``, ``reset_core_reads`` and ``sat_drop_unmapped`` were
-added, whose steps took 6,230 s of CPU time on two cores.
+Every Verilator model is compiled from one C++ file for each piece of
+Verilator's output (``--output-groups 0``), with its large functions split
+(``--output-split-cfuncs``), so that the compiles of one build spread over
+the cores. Given build jobs, Verilator otherwise merges the pieces into one
+file a job, and one such file of the decoder bench took over 20 minutes.
+Every unit bench is built once, with coverage and its C++ at ``-O0``, and
+the same build serves ``make test`` and ``make coverage``. The decoder bench,
+whose throughput runs are long, compiles the fast-path part of its model at
+``-O1`` and the rest without optimization. ``make test-verilator`` builds
+the small top under Verilator with coverage and its C++ at ``-O0``, and runs
+``mem_qpsk`` on it, so the testbench keeps building and running in Verilator
+as well as in the project's simulator. ``make coverage`` reuses that build
+and that run.
 
-The earlier tree was timed with two runs of ``.ci/run`` at once, each on a
-clean clone with an empty ``HOME`` and ``CI=true``, one confined to two cores
-(``taskset -c 0,1``) and one to the other six of the same 8-core machine,
-with no other work running. Both passed. The two-core run took 3,817 s
-(64 minutes) in all, within the limit of 80 minutes on two cores but not the
-aim of 30, and the six-core run 2,149 s. The vector sets are made first,
-alone, in 114 s and 53 s. The times of each step, wall and CPU, were:
+The decoder bench's optimization was chosen on its large build, timed on two
+cores of the 8-core machine that nothing else used. Both builds gave the same
+coverage data, and the runs passed the same 67 tests.
 
-==================  ====================  ====================
-step                two cores             six cores
-==================  ====================  ====================
-``lint``            302 s, 79 s           145 s, 72 s
-``elab``            22 s, 4 s             15 s, 5 s
-``mutants``         282 s, 193 s          101 s, 182 s
-``mutants-equiv``   101 s, 24 s           63 s, 23 s
-``formal``          698 s, 245 s          352 s, 255 s
-``test-verilator``  954 s, 567 s          520 s, 567 s
-``test``            3,053 s, 4,108 s      1,514 s, 3,591 s
-``coverage``        645 s, 1,010 s        577 s, 1,065 s
-==================  ====================  ====================
+==========================  ====================  ====================
+decoder bench, large build  ``-Os``, merged       ``-O1``, split
+==========================  ====================  ====================
+build, wall and CPU         1,509 s, 1,792 s      208 s, 364 s
+directed run                29 s                  13 s
+throughput run (hazard)     105 s                 45 s
+==========================  ====================  ====================
 
-``make test`` sets the total. Its longest single job is the C++ compile of
-the decoder bench's coverage build, one file of which takes about 15 minutes
-of one core, and its top-level tests in both builds take most of its CPU
-time. The previous ``.ci/run``, which ran its steps one after another without
-coverage, took 77.6 minutes (77 CPU minutes) on two cores of the same
-machine while other work ran on the rest.
+Without optimization the same runs took 95 s and 446 s.
+
+The top-level coverage model of ``make test-verilator``, split, took 574 s
+of wall time and 877 s of CPU time on two otherwise idle cores. Merged, as
+before, it took 941 s of CPU time on cores shared with other work, so the
+split costs no CPU time there. ``mem_qpsk`` runs for 363 s on it.
+
+The tree before these changes passed ``.ci/run`` in 94 minutes on a clean
+clone with an empty ``HOME`` and ``CI=true``, confined to two cores. The
+builds before the first test took about 37 minutes of it, the test suites
+about 33 and coverage, which waited for them, 20. The changed flow was timed
+the same way, confined to two cores (``taskset -c 6,7``) while other work
+loaded the other six cores of the 8-core machine (load average 9 to 26, 3
+to 13 GB of the 23 GB in use). That run was not timed to its end. The vector
+sets took 366 s of wall time and 604 s of CPU time, and the steps that ended
+took:
+
+========================  ==========  ==========
+step                      wall        CPU
+========================  ==========  ==========
+``make elab``             45 s        8 s
+``make mutants-equiv``    373 s       80 s
+``make lint``             744 s       164 s
+``make mutants``          1,186 s     891 s
+``make formal``           1,642 s     486 s
+========================  ==========  ==========
+
+``make mutants`` failed in that run, because M38 does not build and M47 and
+M48 survive. ``make test`` was still making its shared builds 30 minutes
+after it started, the decoder's last, because the other steps took the same
+two cores. ``make formal`` took twice the CPU time of the earlier tree and
+``make mutants`` nearly five times, with the proofs and mutant rows added
+since. The earlier tree's steps used 7,537 s of CPU time in all on four cores.
 
 Mutants
 -------
