@@ -55,8 +55,10 @@ include tools/tools.mk
 MUTANT_UNITS ?=
 
 .PHONY: mutants mutants-equiv
+# a row that make mutants-equiv proves equivalent can only survive its bench,
+# so make mutants leaves it to that proof
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_UNITS)
+	BUILD=$(BUILD) MUTANTS_PROVED="$(MUTANTS_EQUIVALENT)" dv/mutants/run.sh $(MUTANT_UNITS)
 
 # surviving mutants proved equivalent to the design by a SymbiYosys miter
 MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47 M48

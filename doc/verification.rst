@@ -192,7 +192,9 @@ mutants-equiv`` puts the mutated copy of the unit beside the original in one
 miter, resets both together, leaves every input free and proves with
 SymbiYosys, unbounded, that their outputs agree in every cycle, data fields
 counted only with their valid. Storage without reset starts with the same
-contents in both copies.
+contents in both copies. ``make mutants`` does not run the rows that this
+proof covers (``MUTANTS_EQUIVALENT`` in the Makefile) against their bench,
+since they can only survive it, and counts them as proved equivalent.
 
 The miters of the BCH unit cut out the blocks that the mutated line does not
 touch. A cut block's outputs are one free signal shared by both copies, and the

@@ -77,6 +77,10 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   [ -n "${*}" ] && [[ "$units" != *" $unit "* ]] && continue
   ids+=("$id")
   rm -f "$work/$id.result"
+  if [[ " ${MUTANTS_PROVED:-} " == *" $id "* ]]; then
+    echo "proved $id $unit: proved equivalent by make mutants-equiv, not run against $test" >"$work/$id.result"
+    continue
+  fi
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" &
 done <"$table"
@@ -86,16 +90,18 @@ killed=0
 survived=0
 broken=0
 listed=0
+proved=0
 for id in "${ids[@]}"; do
   verdict=$(cat "$work/$id.result" 2>/dev/null || echo "broken $id: no verdict")
   echo "${verdict#* }"
   case "${verdict%% *}" in
     killed) killed=$((killed + 1)) ;;
     listed) listed=$((listed + 1)) ;;
+    proved) proved=$((proved + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     *) broken=$((broken + 1)) ;;
   esac
 done
 
-echo "mutants: $killed killed, $((survived + listed)) survived ($listed listed), $broken not run"
+echo "mutants: $killed killed, $((survived + listed)) survived ($listed listed), $proved proved equivalent, $broken not run"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
