@@ -202,7 +202,12 @@ These do not fail a test today.
 - The unit benches other than the RAM bench run the flop mapping of the RAM
   wrappers only, so the macro models are simulated in the whole design by
   the four tests of ``make test-top-macros`` and ``make
-  test-top-macros-large`` alone.
+  test-top-macros-large`` alone. The flop mapping gives unknown read data
+  outside its instance's contract in simulation, so a consumer that relies
+  on more fails its bench, but Verilator and the two-state unit runs turn
+  that unknown value into random bits, which a narrow word can match by
+  chance. Only the four-state runs (``make sim-ram`` and the top-level
+  tests) see it as unknown.
 - No make target compiles or reads ``include/mgz_regs.h``. The benches type
   the register map in from :doc:`interface`, so the header's offsets, masks
   and release value (``MGZ_VERSION_VALUE``) are not checked against it.
@@ -348,10 +353,12 @@ Features not built yet
   and has 56,090 flops in all (``make synth-bitdi``), not the tenth of the
   earlier 192,000 that was asked for. The parity word queues are among
   them, and their share was not measured apart.
-- The RAM wrappers give the macros' own read contract, and only the
-  boundary store data keeps a hold register in the macro mapping, as wide
-  as its 144-bit word, because its update waits with the read data while
-  the output buffer is full. A memory with a holding output would not need
-  it. The kit's own Verilog models of the macros are not used, because the
+- The RAM wrappers give the macros' own read contract. In the macro mapping
+  only the boundary store data keeps a hold register, as wide as its 144-bit
+  word, because its update waits with the read data while the output buffer
+  is full, and the pool's hard-decision banks keep a copy of their write
+  data, because a register readback may read the group that the decoder
+  writes in the same cycle. A memory with a holding output or a write-through
+  read would not need them. The kit's own Verilog models of the macros are not used, because the
   fakeram ones OR the write data into the word and that of
   fakeregfile_64x64 has the one-port fakeram pins.
