@@ -94,8 +94,10 @@ module mgz_bch_correct
 endmodule
 
 module mgz_ram_1r1w #(
-    parameter  int unsigned DEPTH  = 256,
-    parameter  int unsigned WIDTH  = 32,
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    parameter bit HOLD = 1'b0,
+    parameter mgz_ram_pkg::read_during_write_e READ_DURING_WRITE = mgz_ram_pkg::RDW_NEVER,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
