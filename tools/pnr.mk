@@ -106,17 +106,22 @@ $(addprefix pnr-eq-,$(PNR_RUNS)): pnr-eq-%:
 		echo "equivalence $*: exit $$rc"; rm -rf in/stages; [ $$rc -eq 0 ]
 
 # each run with its log in build/pnr/<run>.log, then one table; a run that
-# fails is listed and fails the target
+# fails is listed and fails the target. A run's own make is serial, because
+# the flow's make file does not build its stages in parallel.
 .PHONY: $(addprefix pnr-logged-,$(PNR_RUNS))
 $(addprefix pnr-logged-,$(PNR_RUNS)): pnr-logged-%:
 	@mkdir -p $(PNR_DIR)
-	@$(MAKE) --no-print-directory pnr-$* >$(PNR_DIR)/$*.log 2>&1; rc=$$?; \
+	@$(MAKE) -j1 --no-print-directory pnr-$* >$(PNR_DIR)/$*.log 2>&1; rc=$$?; \
 	echo "run $*: exit $$rc $$(date -u +%H:%M:%S), see $(PNR_DIR)/$*.log"; [ $$rc -eq 0 ]
+
+.PHONY: pnr-units
+pnr-units:
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-logged-,$(PNR_UNITS))
 
 pnr:
 	@failed=0; \
 	$(MAKE) --no-print-directory pnr-logged-small PNR_CORES=$(PNR_SMALL_CORES) || failed=1; \
-	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-logged-,$(PNR_UNITS)) || failed=1; \
+	$(MAKE) --no-print-directory pnr-units || failed=1; \
 	$(PYTHON) syn/pnr_report.py $(foreach run,$(PNR_RUNS),$(run)=$(PNR_DIR)/$(run)/flow) \
 		>$(PNR_DIR)/summary.txt || failed=1; \
 	cat $(PNR_DIR)/summary.txt; \
