@@ -11,10 +11,22 @@ passed=0
 failed=0
 unexpected=0
 
+# the CPU seconds of everything this shell has run and waited for; times
+# must run in this shell, since a subshell starts its count from zero
+cpu_seconds() {
+  times >"$1"
+  tail -n 1 "$1" | awk '{
+    split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
+}
+
 # the builds and vectors that several suites share are made first, side by
 # side, so that no two suites make the same file at once; a build error
 # shows up as a failure of the suites that need it
+prepare_start=$(date +%s)
 make --no-print-directory -k -j "$jobs" test-prepare >"$logs/prepare.log" 2>&1
+prepare_rc=$?
+cpu_seconds "$logs/prepare.times" >"$logs/prepare.cpu"
+echo "test-prepare: exit $prepare_rc after $(($(date +%s) - prepare_start)) s, $(cat "$logs/prepare.cpu") s CPU"
 
 # the suites run side by side and are judged in list order
 for suite in "$@"; do
@@ -22,14 +34,17 @@ for suite in "$@"; do
   (
     start=$(date +%s)
     make --no-print-directory "$suite" >"$logs/$suite.log" 2>&1
-    echo "$? $(($(date +%s) - start))" >"$logs/$suite.rc"
+    rc=$?
+    # the CPU seconds of everything the suite ran, from the children's line
+    cpu_seconds "$logs/$suite.times" >"$logs/$suite.cpu"
+    echo "$rc $(($(date +%s) - start)) $(cat "$logs/$suite.cpu")" >"$logs/$suite.rc"
   ) &
 done
 wait
 
 for suite in "$@"; do
   log="$logs/$suite.log"
-  read -r rc seconds < <(cat "$logs/$suite.rc" 2>/dev/null || echo "255 0")
+  read -r rc seconds cpu < <(cat "$logs/$suite.rc" 2>/dev/null || echo "255 0 0")
   line=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "FAIL $suite: no result line (exit $rc), see $log"
@@ -41,7 +56,7 @@ for suite in "$@"; do
   f=$(sed -E 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/' <<<"$line")
   passed=$((passed + p))
   failed=$((failed + f))
-  echo "$suite: $p passed, $f failed (${seconds} s)"
+  echo "$suite: $p passed, $f failed (${seconds} s, ${cpu} s CPU)"
   if [ "$f" -gt 0 ] || [ "$rc" -ne 0 ]; then
     # a failing test is accepted only if the known-issues list names it
     while read -r name; do

@@ -25,14 +25,24 @@ COV_VFLAGS = --coverage-line --coverage-user -CFLAGS $(UNIT_CFLAGS)
 # each run writes its data beside its log, under a name of its own
 cov_file = +verilator+coverage+file+$(1)
 
-.PHONY: coverage coverage-units coverage-top coverage-report test-verilator
+.PHONY: coverage coverage-units coverage-units-reused coverage-top coverage-report test-verilator
+
+# COV_UNITS_FROM=FILE takes the unit benches' data and verdicts from a make
+# test that started after FILE was written, instead of running the benches
+# again; CI gives the file it writes before its steps start
+COV_UNITS_FROM ?=
 
 # the report also fails the run when a bench or test failed unexpectedly
 coverage:
 	@rm -rf $(COV_DIR)/report.txt $(COV_DIR)/*.status $(COV_DIR)/unit-data.txt
 	@mkdir -p $(COV_DIR)
+ifeq ($(COV_UNITS_FROM),)
 	@touch $(COV_DIR)/units.start
 	@$(MAKE) --no-print-directory coverage-units; echo $$? > $(COV_DIR)/units.status
+else
+	@touch -r $(COV_UNITS_FROM) $(COV_DIR)/units.start
+	@$(MAKE) --no-print-directory coverage-units-reused; echo $$? > $(COV_DIR)/units.status
+endif
 	@$(MAKE) --no-print-directory coverage-top; echo $$? > $(COV_DIR)/top.status
 	@$(MAKE) --no-print-directory coverage-report
 
@@ -41,6 +51,30 @@ coverage:
 coverage-units:
 	@mkdir -p $(COV_DIR)
 	@set -o pipefail; BUILD=$(BUILD) dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
+
+# each suite's verdict as make test's runner recorded it; a suite with no
+# record newer than COV_UNITS_FROM, or one that exited non-zero, fails
+coverage-units-reused:
+	@mkdir -p $(COV_DIR)
+	@set -o pipefail; \
+	for suite in $(COV_UNIT_SUITES); do \
+	  rc_file=$(BUILD)/test-logs/$$suite.rc; log=$(BUILD)/test-logs/$$suite.log; \
+	  if [ ! $$rc_file -nt $(COV_DIR)/units.start ]; then \
+	    echo "FAIL $$suite: no run of make test after $(COV_UNITS_FROM)"; continue; \
+	  fi; \
+	  read -r rc _ <$$rc_file; \
+	  line=$$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  p=$$(sed -nE 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/p' <<<"$$line"); \
+	  f=$$(sed -nE 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/p' <<<"$$line"); \
+	  if [ -z "$$p" ] || [ "$$rc" != 0 ]; then \
+	    echo "FAIL $$suite: exit $$rc, $${line:-no result line} in make test"; \
+	  else echo "$$suite: $$p passed, $$f failed in make test"; fi; \
+	done | tee $(COV_DIR)/units.log; \
+	status=$$?; \
+	grep -q '^FAIL ' $(COV_DIR)/units.log && status=1; \
+	awk '$$1 != "FAIL" && / passed, / { p += $$2; f += $$4 } END { printf "%d passed, %d failed\n", p, f }' \
+	  $(COV_DIR)/units.log | tee -a $(COV_DIR)/units.log; \
+	exit $$status
 
 # the top-level build runs a few tests only, so its C++ is compiled without
 # optimization, which takes a fraction of the time of the default
@@ -90,8 +124,8 @@ coverage-top:
 # merges the data files and writes the report; a missing or unreadable
 # input fails the run
 coverage-report:
-	@find $(abspath $(BUILD)) -path $(COV_DIR) -prune -o -name '*.cov.dat' -newer $(COV_DIR)/units.start -print \
-	  | sort > $(COV_DIR)/unit-data.txt
+	@find $(abspath $(BUILD)) \( -path $(COV_DIR) -o -path $(abspath $(BUILD))/mutants \) -prune \
+	  -o -name '*.cov.dat' -newer $(COV_DIR)/units.start -print | sort > $(COV_DIR)/unit-data.txt
 	@[ -s $(COV_DIR)/unit-data.txt ] || { echo "coverage: no unit bench data newer than $(COV_DIR)/units.start"; exit 1; }
 	@echo "coverage: $$(wc -l < $(COV_DIR)/unit-data.txt) unit bench data files, $(words $(COV_TOP_TESTS)) top-level tests"
 	@for test in $(COV_TOP_TESTS); do \

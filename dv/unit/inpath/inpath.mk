@@ -84,22 +84,11 @@ $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpat
 	  $(INPATH_DIR)/tb_inpath.sv > $(INPATH_OUT)/verilate.log 2>&1 \
 	  || (cat $(INPATH_OUT)/verilate.log; exit 1)
 
+# the runs go side by side, INPATH_JOBS at a time
+INPATH_JOBS ?= $(shell nproc)
+
 test-inpath: $(INPATH_OUT)/obj/Vtb_inpath
-	@passed=0; failed=0; \
-	for run in $(INPATH_RUNS) $(INPATH_KNOWN_RUNS); do \
-	  IFS=: read -r scenario seed args <<<"$$run"; \
-	  name=$$scenario-$$seed; dir=$(INPATH_OUT)/$$name; \
-	  if ! python3 $(INPATH_DIR)/inpath_ref.py $$scenario $$dir --seed $$seed > $$dir.log 2>&1 \
-	    || ! $(INPATH_OUT)/obj/Vtb_inpath +vectors=$$dir +seed=$$seed $${args//+/ +} \
-	      +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$$dir.cov.dat) >> $$dir.log 2>&1 \
-	    || ! grep -q '^RESULT PASS' $$dir.log; then \
-	    failed=$$((failed + 1)); echo "FAIL $$name (see $$dir.log)"; grep -m 5 'ERROR\|Error\|error' $$dir.log; \
-	  else \
-	    passed=$$((passed + 1)); echo "PASS $$name"; \
-	  fi; \
-	done; \
-	echo "test-inpath: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	@INPATH_JOBS=$(INPATH_JOBS) $(INPATH_DIR)/run.sh $< $(INPATH_OUT) $(INPATH_RUNS) $(INPATH_KNOWN_RUNS)
 
 # both units alone, Verilator and slang; they have no build parameters
 lint-inpath:
