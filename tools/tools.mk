@@ -24,3 +24,10 @@ TOP_SIM_SEED = --seed
 # a later random-state option overrides the one above, so a test can start
 # the design from a state of its own seed
 TOP_SIM_STATE_SEED = --two-state=random:
+
+# the tools of this folder that the CI steps call must be on the path
+.PHONY: tools-check
+tools-check:
+	@for tool in $(GATESYN) $(POPPY); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
