@@ -14,9 +14,10 @@ No top-level test of ``make test`` fails.
 Surviving mutants
 -----------------
 
-The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are not caught
-by the bench named in their row (``make mutants``). Each is equivalent to the
-design, so no test can catch it.
+The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are equivalent
+to the design, so no test can catch them. ``make mutants-equiv`` proves six
+of them, and ``make mutants`` does not run those rows. M30 is waived and
+survives ``make mutants``.
 
 - ``mutant M07``: proved equivalent, unbounded, by ``make mutants-equiv``.
   The gap counter is also cleared whenever a cell waits at the FIFO head, and
@@ -180,17 +181,6 @@ These do not fail a test today.
   stream that holds two of the three slots gets QUOTA drops only, so
   ``random_full`` starts the satellite lane once the memory lane holds two
   slots, to reach NO_SLOT there.
-- A top-level monitor once counted one APP-memory write per converged frame
-  beyond the frame's committed hard-decision writes. The RTL did write one
-  circulant of the squashed speculative iteration to the APP memory: the
-  write that reached the commit stage in the cycle of the convergence result,
-  one cycle before the sequencer's squash. Its hard decision was already
-  cancelled by the squash, so the pool, the records and the next frame (which
-  loads every group from the pool) were not affected. The core now drops a
-  write of the converged frame in the cycle of the result, and the
-  assertions ``a_squashed_app_write`` and ``a_squashed_hd_write`` in the
-  decoder's bound checker fail on any write of such a circulant to the APP
-  memory or the pool.
 - The parity-check invariant (every frame reported as converged satisfies
   all parity checks of its code, checked with galois on the words read back
   from the pool) is checked on the nine frames of ``modes_parity``, which
@@ -204,16 +194,35 @@ These do not fail a test today.
   the four tests of ``make test-top-macros`` and ``make
   test-top-macros-large`` alone. The flop mapping gives unknown read data
   outside its instance's contract in simulation, so a consumer that relies
-  on more fails its bench, but Verilator and the two-state unit runs turn
-  that unknown value into random bits, which a narrow word can match by
-  chance. Only the four-state runs (``make sim-ram`` and the top-level
-  tests) see it as unknown.
+  on more fails its bench, but Verilator and the simulator's two-state runs
+  turn that unknown value into random bits, which a narrow word can match by
+  chance. The top-level runs hold ``mgz_top`` in two states as the unit runs
+  do, so only ``make sim-ram`` and the gate-level runs see it as unknown.
 - No make target compiles or reads ``include/mgz_regs.h``. The benches type
   the register map in from :doc:`interface`, so the header's offsets, masks
   and release value (``MGZ_VERSION_VALUE``) are not checked against it.
 
+- The gate-level runs (``make gate-reset``, ``make gate-sim``) run outside
+  CI, on the small build's synthesized netlist only, not on a routed one and
+  not on the large build. Both pass. That netlist was not proved equal to the
+  RTL.
+- The RAM wrappers give the macros' own read contract. In the macro mapping
+  only the boundary store data keeps a hold register, as wide as its 144-bit
+  word, because its update waits with the read data while the output buffer
+  is full, and the pool's hard-decision banks keep a copy of their write
+  data, because a register readback may read the group that the decoder
+  writes in the same cycle. A memory with a holding output or a write-through
+  read would not need them. The kit's own Verilog models of the macros are
+  not used, because the fakeram ones OR the write data into the word and
+  that of fakeregfile_64x64 has the one-port fakeram pins.
+
 Missed targets
 --------------
+
+- Flops: the bit deinterleaver keeps its column gathers and slots in flops by
+  design and holds 54,922 flops (``make synth-bitdi``), against a target of
+  19,200. The parity word queues are among them, and their share was not
+  measured apart.
 
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
   column groups), not complete. ``abc pdr`` timed out after 15 minutes, and
@@ -261,23 +270,19 @@ Missed targets
   clocks too (one run of ``make synth`` on the final RTL, README). Every
   layout run meets it at both corners after routing (README, Layout). With
   ideal clocks and no repair the whole builds still miss, by 244 ps (large)
-  and 154 ps (small). The small build misses on the bit deinterleaver's
-  path from its configuration register (``cfg_q``) into the parity row
-  store's staging word (``stage_data_q``), a subtract, an add and a shift
-  behind plan bits that fan out to both lanes' writers. The bit
-  deinterleaver alone now keeps 105 ps, since each lane's sequential parity
-  write has an enable register of its own, decoded a stage earlier, which
-  took the plan's shared valid bit off this path (it missed by 26 ps
-  before). Computing the remaining groups a stage early had made the unit's
-  figure worse (-97 ps) and was taken back. The large build misses on the
-  path from the pool's decode read register (``decode_rd_q``) into the
-  sequencer's first-touch flags (``touched_q``), which crosses two units.
-  The whole-build ideal-clock figures move between runs of nearly the same
-  RTL: runs of the large build made while these changes were tested gave
-  -109 ps in the output unit and -363 ps on the bit deinterleaver path, and
-  one unit's figure has moved by up to 100 ps before, so margins of this
-  size are not firm. At the estimate the pool keeps only 2 ps and the
-  demapper 3 ps.
+  and 154 ps (small), in the same ``make synth`` run. The small build misses
+  on the bit deinterleaver's path from its configuration register
+  (``cfg_q``) into the parity row store's staging word (``stage_data_q``), a
+  subtract, an add and a shift behind plan bits that fan out to both lanes'
+  writers. The bit deinterleaver alone keeps 105 ps on that path
+  (``make synth-bitdi``), because each lane's sequential parity write has an
+  enable register of its own. The large build misses on the path from the
+  pool's decode read register (``decode_rd_q``) into the sequencer's
+  first-touch flags (``touched_q``), which crosses two units. The
+  whole-build figures move between runs of nearly the same RTL (``make
+  synth-top`` has given -109 ps in the output unit and -363 ps on the bit
+  deinterleaver path), so margins of this size are not firm. At the
+  estimate the pool keeps only 2 ps and the demapper 3 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -286,7 +291,7 @@ Missed targets
   needs the bit deinterleaver to hold a second set too. Behind a column-row
   frame the next header also waits for the column delay line (see the first
   probe item), so in the large build memory frames on the memory lane alone
-  came 68 to 71 cycles apart (``make test-top-input_rate_memory
+  came up to 71 cycles apart (``make test-top-input_rate_memory
   TB_CONFIG=large``). That test leaves the cycles of a gap in which a beat
   was refused out of its bound of 65, so it passes with these gaps.
 - Accuracy: the 0.3 dB bound is measured on the reference model
@@ -320,7 +325,7 @@ runs prove are these.
   unit are timed from clock tree synthesis on.
 - The references of the cell input, the register block, the bit
   deinterleaver, the pool, the LDPC core and the BCH decoder hold x, so their equivalence
-  checks take such a value as any value (``golden_x: dont_care``). Most are
+  checks take such a value as any value. Most are
   the unreached defaults of full case statements and if-else chains. The
   pool reads its slots' output words by a 3-bit slot number over six slots
   (``u_llr.read_word_p1``, ``u_hd.read_word_p1``), and the bit deinterleaver
@@ -340,25 +345,5 @@ runs prove are these.
 Features not built yet
 ----------------------
 
-- ``make pnr`` is not part of CI. A unit took 1 to 40 minutes on two or
-  three cores of a shared eight-core machine, the LDPC core the longest,
-  and the whole small build 35 minutes on six.
-- The gate-level runs (``make gate-reset``, ``make gate-sim``) are not part
-  of CI and were run on the small build's synthesized netlist only, not on a
-  routed one and not on the large build. Both pass. The netlist was not
-  proved equal to the RTL.
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
-- The bit deinterleaver keeps its column gathers and slots in flops by design,
-  and has 56,090 flops in all (``make synth-bitdi``), not the tenth of the
-  earlier 192,000 that was asked for. The parity word queues are among
-  them, and their share was not measured apart.
-- The RAM wrappers give the macros' own read contract. In the macro mapping
-  only the boundary store data keeps a hold register, as wide as its 144-bit
-  word, because its update waits with the read data while the output buffer
-  is full, and the pool's hard-decision banks keep a copy of their write
-  data, because a register readback may read the group that the decoder
-  writes in the same cycle. A memory with a holding output or a write-through
-  read would not need them. The kit's own Verilog models of the macros are not used, because the
-  fakeram ones OR the write data into the word and that of
-  fakeregfile_64x64 has the one-port fakeram pins.

@@ -35,8 +35,10 @@ frame starts and record writes at the ports put the stream's held slots on
 one side of its quota for every instant at which the decision can fall, and
 accept either cause for the other drops (``dv/tb/README.rst``).
 
-The decoder, the BCH decoder and the input datapath also have benches of
-their own, because their corner cases are hard to reach from the ports. The
+The register block, the cell input, the input datapath (demapper and bit
+deinterleaver), the pool with the output unit, the decoder, the BCH decoder
+and the RAM wrappers also have benches of their own, because their corner
+cases are hard to reach from the ports. The
 Berlekamp-Massey stage has a further bench that loads syndrome sets drawn
 directly rather than computed from a received word, so that the final length
 ``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
@@ -48,8 +50,10 @@ Running
 ``make test`` runs the model's self-tests, the unit benches and the top-level
 tests on fixed seeds and ends with one line ``N passed, N failed``. A failing
 test stays in the suite and is named in :doc:`known_issues`. ``make
-mutants`` applies the deliberate test bugs of ``dv/mutants/mutants.tsv`` one
-at a time to a copy of the tree and runs the test named for each.
+mutants`` applies each deliberate test bug of ``dv/mutants/mutants.tsv`` alone
+to a copy of the tree of its own, ``MUTANT_JOBS`` copies at a time, and runs
+the test named for it. The rows that ``make mutants-equiv`` proves equivalent
+are not run.
 
 The top-level tests run on the flop mapping of the RAM wrappers. ``make
 test-top-macros`` and ``make test-top-macros-large``, both part of ``make
@@ -60,13 +64,17 @@ idle cycle and on a register-file read of the word being written, because
 the macros' Liberty views define none of these. The flop mapping gives
 unknown data in the same cycles in simulation, unless the instance holds its
 read data or returns the new word, so a unit that relied on more than its
-instance's contract fails its unit bench as well. The RAM bench runs both
+instance's contract can fail its unit bench as well. The unit benches run in
+Verilator and the top-level tests hold ``mgz_top`` in two states, so there
+the unknown value becomes random bits, which a narrow word can match by
+chance (:doc:`known_issues`). The RAM bench runs both
 mappings side by side, in Verilator (``make test-ram``) and in four states
 in the simulator (``make sim-ram``), where it also requires unknown data
 outside each case's contract.
 
 CI runs ``.ci/run``. It installs make and the Python packages, checks that
-every tool it calls is present, and makes the vector sets that the steps
+every tool it calls is present (the synthesis tool and the simulator through
+``make tools-check``), and makes the vector sets that the steps
 share, first and alone, because the BCH set takes about 4.5 GB while it is
 made. The run stops there and fails if any set fails to build. It then runs
 ``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make
@@ -164,7 +172,7 @@ that does not exist (``g_level[0].min_q``). Neither simulator builds it, so
 its row left the table and M49 was drawn in its place (``dv/mutants/draw.sh
 1 megrez-replacement demap``).
 
-The rows of the six units that gained rows in the last draw were run with
+Rows M32 to M49 were run with
 ``make mutants MUTANT_UNITS="seq demap regs"`` (63 seconds of wall time, two
 mutants at a time) and ``make mutants MUTANT_UNITS="pool bch bitdi"``. Every
 mutant that survived its bench was proved equivalent, and none of these units

@@ -36,7 +36,7 @@ make lint      # Verible format check, Verilator -Wall and slang on both builds
 make format    # format every SystemVerilog file with rtl/lint/verible_format.flags
 make test      # model self-tests, unit benches and top-level tests
 make elab      # synthesis-tool check for latches, loops and undriven nets
-make mutants   # deliberate test bugs of dv/mutants/mutants.tsv, one at a time
+make mutants   # deliberate test bugs of dv/mutants/mutants.tsv, each in its own copy
 make formal    # SymbiYosys proofs at small sizes
 make coverage  # Verilator line, branch and cover-point coverage of the RTL
 make synth     # synthesis of both whole builds and every unit
