@@ -28,6 +28,6 @@ TOP_SIM_STATE_SEED = --two-state=random:
 # the tools of this folder that the CI steps call must be on the path
 .PHONY: tools-check
 tools-check:
-	@for tool in $(GATESYN) $(POPPY); do \
-	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	@for tool in "$(GATESYN)" "$(POPPY)"; do \
+	  [ -n "$$tool" ] && command -v $$tool >/dev/null || { echo "missing tool: '$$tool'"; exit 1; }; \
 	done
