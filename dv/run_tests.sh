@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # runs each suite target, adds up the suites' closing lines and checks the
-# failures against the known-issues list
+# failures against the known-issues list; with RUN_TESTS_FROM=FILE it runs
+# nothing and judges the records of runs that ended after FILE was written
 set -u
 build=${BUILD:-build}
 logs="$build/test-logs"
 mkdir -p "$logs"
 known=doc/known_issues.rst
 jobs=${TEST_JOBS:-$(nproc)}
+from=${RUN_TESTS_FROM:-}
 passed=0
 failed=0
 unexpected=0
@@ -14,7 +16,7 @@ unexpected=0
 # the CPU seconds of everything this shell has run and waited for; times
 # must run in this shell, since a subshell starts its count from zero
 cpu_seconds() {
-  times >"$1"
+  LC_ALL=C times >"$1"
   tail -n 1 "$1" | awk '{
     split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
 }
@@ -22,30 +24,42 @@ cpu_seconds() {
 # the builds and vectors that several suites share are made first, side by
 # side, so that no two suites make the same file at once; a build error
 # shows up as a failure of the suites that need it
-prepare_start=$(date +%s)
-make --no-print-directory -k -j "$jobs" test-prepare >"$logs/prepare.log" 2>&1
-prepare_rc=$?
-cpu_seconds "$logs/prepare.times" >"$logs/prepare.cpu"
-echo "test-prepare: exit $prepare_rc after $(($(date +%s) - prepare_start)) s, $(cat "$logs/prepare.cpu") s CPU"
+if [ -z "$from" ]; then
+  prepare_start=$(date +%s)
+  make --no-print-directory -k -j "$jobs" test-prepare >"$logs/prepare.log" 2>&1
+  prepare_rc=$?
+  cpu_seconds "$logs/prepare.times" >"$logs/prepare.cpu"
+  echo "test-prepare: exit $prepare_rc after $(($(date +%s) - prepare_start)) s, $(cat "$logs/prepare.cpu") s CPU"
 
-# the suites run side by side and are judged in list order
-for suite in "$@"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  (
-    start=$(date +%s)
-    make --no-print-directory "$suite" >"$logs/$suite.log" 2>&1
-    rc=$?
-    # the CPU seconds of everything the suite ran, from the children's line
-    cpu_seconds "$logs/$suite.times" >"$logs/$suite.cpu"
-    echo "$rc $(($(date +%s) - start)) $(cat "$logs/$suite.cpu")" >"$logs/$suite.rc"
-  ) &
-done
-wait
+  # the suites run side by side and are judged in list order
+  for suite in "$@"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+    (
+      start=$(date +%s)
+      make --no-print-directory "$suite" >"$logs/$suite.log" 2>&1
+      rc=$?
+      # the CPU seconds of everything the suite ran, from the children's line
+      cpu_seconds "$logs/$suite.times" >"$logs/$suite.cpu"
+      echo "$rc $(($(date +%s) - start)) $(cat "$logs/$suite.cpu")" >"$logs/$suite.rc"
+    ) &
+  done
+  wait
+elif [ ! -e "$from" ]; then
+  echo "FAIL: $from, after which the runs must have ended, is missing"
+  exit 1
+fi
 
 for suite in "$@"; do
   log="$logs/$suite.log"
   read -r rc seconds cpu < <(cat "$logs/$suite.rc" 2>/dev/null || echo "255 0 0")
-  line=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  line=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -n 1)
+  # a record from before RUN_TESTS_FROM is no run of this one
+  if [ -n "$from" ] && [ ! "$logs/$suite.rc" -nt "$from" ]; then
+    echo "FAIL $suite: no run that ended after $from"
+    failed=$((failed + 1))
+    unexpected=$((unexpected + 1))
+    continue
+  fi
   if [ -z "$line" ]; then
     echo "FAIL $suite: no result line (exit $rc), see $log"
     failed=$((failed + 1))

@@ -4,7 +4,7 @@
 COV_DIR ?= $(abspath $(BUILD))/coverage
 COV_JOBS ?= 2
 COV_UNIT_SUITES ?= test-ram test-regs test-cellin test-inpath test-poolout test-decoder \
-	test-decoder-small test-bch
+	test-decoder-small test-decoder-hazard test-decoder-issue test-bch
 COV_TB = $(COV_DIR)/tb/verilator-small
 
 # the shortest set of top-level tests that reaches every cover point of the
@@ -52,29 +52,12 @@ coverage-units:
 	@mkdir -p $(COV_DIR)
 	@set -o pipefail; BUILD=$(BUILD) dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
 
-# each suite's verdict as make test's runner recorded it; a suite with no
-# record newer than COV_UNITS_FROM, or one that exited non-zero, fails
+# the verdicts of make test's runs of the same suites, judged by the same
+# runner; a suite with no record after COV_UNITS_FROM fails
 coverage-units-reused:
 	@mkdir -p $(COV_DIR)
-	@set -o pipefail; \
-	for suite in $(COV_UNIT_SUITES); do \
-	  rc_file=$(BUILD)/test-logs/$$suite.rc; log=$(BUILD)/test-logs/$$suite.log; \
-	  if [ ! $$rc_file -nt $(COV_DIR)/units.start ]; then \
-	    echo "FAIL $$suite: no run of make test after $(COV_UNITS_FROM)"; continue; \
-	  fi; \
-	  read -r rc _ <$$rc_file; \
-	  line=$$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
-	  p=$$(sed -nE 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\2/p' <<<"$$line"); \
-	  f=$$(sed -nE 's/^([A-Za-z-]+: )?([0-9]+) passed, ([0-9]+) failed.*/\3/p' <<<"$$line"); \
-	  if [ -z "$$p" ] || [ "$$rc" != 0 ]; then \
-	    echo "FAIL $$suite: exit $$rc, $${line:-no result line} in make test"; \
-	  else echo "$$suite: $$p passed, $$f failed in make test"; fi; \
-	done | tee $(COV_DIR)/units.log; \
-	status=$$?; \
-	grep -q '^FAIL ' $(COV_DIR)/units.log && status=1; \
-	awk '$$1 != "FAIL" && / passed, / { p += $$2; f += $$4 } END { printf "%d passed, %d failed\n", p, f }' \
-	  $(COV_DIR)/units.log | tee -a $(COV_DIR)/units.log; \
-	exit $$status
+	@set -o pipefail; BUILD=$(BUILD) RUN_TESTS_FROM=$(COV_DIR)/units.start \
+	  dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
 
 # the top-level build runs a few tests only, so its C++ is compiled without
 # optimization, which takes a fraction of the time of the default

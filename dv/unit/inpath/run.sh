@@ -7,6 +7,8 @@ bench=$1
 out=$2
 shift 2
 jobs=${INPATH_JOBS:-$(nproc)}
+[ "$jobs" -ge 1 ] || jobs=1
+ref=$(dirname "$0")/inpath_ref.py
 
 run_one() {
   local scenario seed args name dir
@@ -15,7 +17,7 @@ run_one() {
   dir=$out/$name
   rm -f "$dir.verdict"
   # shellcheck disable=SC2086
-  if python3 dv/unit/inpath/inpath_ref.py "$scenario" "$dir" --seed "$seed" >"$dir.log" 2>&1 &&
+  if python3 "$ref" "$scenario" "$dir" --seed "$seed" >"$dir.log" 2>&1 &&
     "$bench" +vectors="$dir" +seed="$seed" ${args//+/ +} +verilator+seed+"$seed" \
       +verilator+rand+reset+2 +verilator+coverage+file+"$dir.cov.dat" >>"$dir.log" 2>&1 &&
     grep -q '^RESULT PASS' "$dir.log"; then

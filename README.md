@@ -188,31 +188,33 @@ corner and the routed netlist proved equal to the RTL.
 
 Each run's core area is sized for 45% utilization, the BCH decoder's for 25%
 and those of the LDPC core and the whole small build for 35% with 6 um
-halos around their macros (`syn/config.mk`). The flow keeps a database of
-every stage, so a run leaves up to 29 GB in `build/pnr` (the whole small
-build).
+halos around their macros (`syn/config.mk`). A run keeps its reports, its
+routed netlist and its equivalence result, and removes the databases of its
+stages once its figures are read (`PNR_KEEP_DATABASES=1` keeps them). The
+whole small build needs up to 13 GB of memory, so `make pnr` lays it out
+alone on six cores and then the units three at a time on two cores each.
 
-Slacks are the worst over each corner's paths, in ps. Each figure was
-measured by the make target in the last column on the final RTL of that
-unit. "x as any value" marks a check in which a value that the RTL leaves
-open (x) could take any value (see the known issues).
+Slacks are the worst over each corner's paths, in ps. Every figure was
+measured on the final RTL by the make target in the last column. The whole
+small build's row comes from a run of `make pnr`. In that run the nine unit
+runs failed at once, because the flow's own make file does not build its
+stages in parallel. Each run's make is now serial, and the unit rows come
+from `make pnr-units`, which lays out the nine units as `make pnr` does.
+"x as any value" marks a check in which a value that the RTL leaves open (x)
+could take any value (see the known issues).
 
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | output | 12,005 | 0 | 1,466 | 51.6% | +469 / 0 | +80 / 0 | +682 / 0 | +37 / 0 | 0 | 0 | equal | `make pnr-out` |
 | sequencer | 12,844 | 0 | 1,847 | 47.4% | +250 / 0 | +57 / 0 | +585 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
-| cell input | 33,532 | 66 | 18,734 | 47.4% | +551 / 0 | +63 / 0 | +724 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
-| registers | 103,773 | 72 | 55,390 | 46.5% | +242 / 0 | +67 / 0 | +560 / 0 | +26 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
-| demapper | 117,462 | 0 | 15,850 | 47.0% | +429 / 0 | +74 / 0 | +1059 / 0 | +32 / 0 | 0 | 0 | equal | `make pnr-demap` |
-| BCH decoder | 252,835 | 0 | 29,251 | 29.9% | +429 / 0 | +67 / 0 | +1078 / 0 | +29 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
-| pool | 257,182 | 414 | 247,572 | 46.7% | +159 / 0 | +32 / 0 | +516 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
-| bit deinterleaver | 262,049 | 86 | 55,629 | 47.0% | +530 / 0 | +64 / 0 | +1080 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
-| LDPC core | 787,319 | 679 | 222,980 | 38.1% | +297 / 0 | +68 / 0 | +613 / 0 | +12 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
-| whole small build | 1,188,333 | 989 | 447,160 | 36.8% | +266 / 0 | +30 / 0 | +713 / 0 | +9 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
-
-The bit deinterleaver's row and the whole small build's were laid out before
-the sequential parity write took an enable register for each lane, and were
-not run again since.
+| cell input | 33,762 | 66 | 18,642 | 47.6% | +542 / 0 | +65 / 0 | +723 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
+| registers | 105,690 | 72 | 55,503 | 46.6% | +213 / 0 | +60 / 0 | +536 / 0 | +16 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
+| demapper | 116,882 | 0 | 15,830 | 47.0% | +420 / 0 | +72 / 0 | +1,070 / 0 | +31 / 0 | 0 | 0 | equal | `make pnr-demap` |
+| BCH decoder | 251,418 | 0 | 29,099 | 29.7% | +353 / 0 | +64 / 0 | +1,098 / 0 | +28 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
+| pool | 167,037 | 414 | 236,992 | 46.1% | +98 / 0 | +40 / 0 | +453 / 0 | +32 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
+| bit deinterleaver | 255,179 | 86 | 55,163 | 47.1% | +398 / 0 | +64 / 0 | +1,072 / 0 | +20 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
+| LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
+| whole small build | 1,116,509 | 989 | 437,330 | 36.9% | +258 / 0 | +26 / 0 | +711 / 0 | +11 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Iterations the core leaves
 
