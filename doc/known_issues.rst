@@ -119,14 +119,14 @@ These do not fail a test today.
   cycle in issue order and issue is one circulant a cycle, so the backlog
   drains only in cycles without issue. Removing it needs a write-back faster
   than issue, which the single write port of the APP memory does not give.
-- The sequencer no longer restarts the frame behind a converged frame. That
-  restart needed a frame stopped at its cap or budget while the result of its
-  previous iteration was still pending. Every iteration reads the group of the
-  previous iteration's last write, so it ends no earlier than that write
-  lands, and the result is known in the cycle after it, which is the earliest
-  cycle of the stop decision. The logic was removed, and its condition is now
-  the assertion ``a_back_no_speculation`` (the frame behind the front one has
-  at most its last iteration pending), which runs in the sequencer's bound
+- The sequencer never restarts the frame behind a converged frame. A restart
+  would be needed only for a frame stopped at its cap or budget while the
+  result of its previous iteration was still pending. Every iteration reads
+  the group of the previous iteration's last write, so it ends no earlier
+  than that write lands, and the result is known in the cycle after it,
+  which is the earliest cycle of the stop decision. That condition is the
+  assertion ``a_back_no_speculation`` (the frame behind the front one has at
+  most its last iteration pending), which runs in the sequencer's bound
   checker in every simulation and in the hazard proof. That proof is bounded
   (see the formal line below), so the argument above, not the proof, covers
   frames longer than its depth. The harness states the argument as helper
@@ -151,7 +151,7 @@ These do not fail a test today.
   on the RTL.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
-  ``Q = 15``). That the drains stay below it is measured, not proved: at most
+  ``Q = 15``). That the drains stay below it is measured, not proved. At most
   four words were queued in the unit bench at full pool rate
   (``test-inpath``), and no cell was refused in ``input_rate`` with both
   lanes busy. The bound with both lanes sharing the chunk queue was not
@@ -161,7 +161,7 @@ These do not fail a test today.
   queued. Those words keep landing during its drain by design, but no bench
   run reaches the case (the bench counts it and found none).
 - The column-row slot-full stall and the boundary store's full-store wait were
-  removed as unreachable; the bound checker asserts in every simulation that
+  removed as unreachable. The bound checker asserts in every simulation that
   no chunk completes over a full slot and that a piece needing a store entry
   finds one. Both rest on the bench runs and on the argument in
   :doc:`architecture`, not on a proof.
@@ -308,11 +308,11 @@ its own target. ``make pnr``, which runs them in turn, was not run as one
 command. The settings that some runs needed and the weaknesses of what the
 runs prove are these.
 
-- Whole small build (``make pnr-small``): it passes only at 35% utilization with 6 um macro halos. At 45% with 2 um halos
-  global routing stopped with 448,842 tracks of overflow on 5.3% of the die,
-  worst at 333% in the channels between the check-message RAM's macros.
-  The run leaves about 29 GB in ``build/pnr`` and needs up to 13 GB of
-  memory.
+- Whole small build (``make pnr-small``): it passes only at 35% utilization
+  with 6 um macro halos. At 45% with 2 um halos global routing stopped with
+  448,842 tracks of overflow on 5.3% of the die, worst at 333% in the
+  channels between the check-message RAM's macros. The run needs up to 13 GB
+  of memory.
 - LDPC core (``make pnr-ldpc``): it passes only at 35%
   utilization with 6 um halos around its 679 macros. At 45% with 2 um halos
   (the other units' setting) global routing stopped with 25,023 tracks of
@@ -332,7 +332,8 @@ runs prove are these.
   and the pool's queue heads (``decode_head``, ``order_bch_entry``) index
   past the end in the same way, which simulation gives as x. The 1r1w RAM
   wrapper picks a row of three macros by a 2-bit row number in the LDPC
-  core's APP and check-message RAMs (``macro_rd_data``). The BCH
+  core's APP and check-message RAMs (``macro_rd_data``, which reaches
+  ``fresh_rd_data``). The BCH
   decoder's error-list flops (``mgz_ram_1r1w``, 24 words and a 5-bit index)
   leave their unused addresses x, although the decoder no longer reads past
   the list and its bound checker asserts so. The sequencer's reads through

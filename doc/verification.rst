@@ -80,9 +80,15 @@ made. The run stops there and fails if any set fails to build. It then runs
 ``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make
 mutants-equiv``, ``make formal``, ``make test-verilator`` and ``make
 coverage`` side by side, each with its log in ``build/ci``. Coverage reuses
-the builds of the other steps, so its top-level tests start once ``make
-test-verilator`` has built their model, and its unit benches and report once
-``make test`` has finished. The run fails when any step fails, and it ends
+the builds and runs of the other steps. Its top-level tests start once
+``make test-verilator`` has built their model. Once ``make test`` has ended,
+the report takes the unit benches' data files and their suites' verdicts
+from that run instead of running the benches again (``make coverage
+COV_UNITS_FROM=build/ci/steps.start``). The test runner judges the records
+that ``make test`` left after the stamp that ``.ci/run`` writes before its
+steps, by the same rules as in ``make test``, and a suite with no such
+record fails coverage. Without ``COV_UNITS_FROM``, ``make coverage`` runs
+the unit suites itself. The run fails when any step fails, and it ends
 with each step's exit code, wall time and CPU time.
 
 Within the steps the work is spread over the cores that ``nproc`` reports.
@@ -90,7 +96,8 @@ Within the steps the work is spread over the cores that ``nproc`` reports.
 ``make -j`` first, then runs the suites side by side (``TEST_JOBS``). The
 top-level tests run ``TB_JOBS`` at a time, one simulator thread each, and
 ``make mutants`` runs ``MUTANT_JOBS`` mutants at a time, each test stopping
-at its first failing run.
+at its first failing run. The input-path bench runs its scenarios
+``INPATH_JOBS`` at a time. The runner prints each suite's wall and CPU time.
 
 Every Verilator model is compiled from one C++ file for each piece of
 Verilator's output (``--output-groups 0``), with its large functions split
@@ -123,34 +130,13 @@ Without optimization the same runs took 95 s and 446 s.
 The top-level coverage model of ``make test-verilator``, split, took 574 s
 of wall time and 877 s of CPU time on two otherwise idle cores. Merged, as
 before, it took 941 s of CPU time on cores shared with other work, so the
-split costs no CPU time there. ``mem_qpsk`` runs for 363 s on it.
+split costs no CPU time there. ``mem_qpsk`` runs for 363 s on it. A build
+of the same model with its fast-path files at ``-O1`` was stopped after 30
+minutes on two cores that nothing else used, with 79 of its 118 files compiled and
+one of them alone past 11 minutes of CPU time, so that model stays at
+``-O0``.
 
-The tree before these changes passed ``.ci/run`` in 94 minutes on a clean
-clone with an empty ``HOME`` and ``CI=true``, confined to two cores. The
-builds before the first test took about 37 minutes of it, the test suites
-about 33 and coverage, which waited for them, 20. The changed flow was timed
-the same way, confined to two cores (``taskset -c 6,7``) while other work
-loaded the other six cores of the 8-core machine (load average 9 to 26, 3
-to 13 GB of the 23 GB in use). That run was not timed to its end. The vector
-sets took 366 s of wall time and 604 s of CPU time, and the steps that ended
-took:
-
-========================  ==========  ==========
-step                      wall        CPU
-========================  ==========  ==========
-``make elab``             45 s        8 s
-``make mutants-equiv``    373 s       80 s
-``make lint``             744 s       164 s
-``make mutants``          1,186 s     891 s
-``make formal``           1,642 s     486 s
-========================  ==========  ==========
-
-``make mutants`` failed in that run, because M38 does not build and M47 and
-M48 survive. ``make test`` was still making its shared builds 30 minutes
-after it started, the decoder's last, because the other steps took the same
-two cores. ``make formal`` took twice the CPU time of the earlier tree and
-``make mutants`` nearly five times, with the proofs and mutant rows added
-since. The earlier tree's steps used 7,537 s of CPU time in all on four cores.
+@@CI_TIMING@@
 
 Mutants
 -------
@@ -334,7 +320,9 @@ checks and the 13 top-level tests of the set, all passing. Every cover point
 of the table above was hit (``cp_error.cell_count`` and
 ``cp_error.code_invalid`` 3 times each by ``frame_errors``, and
 ``c_core_reset_busy`` once by ``reset_core_reads``). The bound checkers and
-the macro simulation models are excluded whole, with the reasons in
+the macro simulation models are excluded whole, and so are the functions
+that are evaluated only at elaboration, for constant tables of the BCH
+decoder and the bit deinterleaver, with the reasons in
 ``dv/coverage/exclusions.txt``.
 
 ========  ==================  ==================
@@ -423,8 +411,9 @@ them hold in the base case to depth 10 in both builds. The induction step
 still fails. With the last of these invariants in place, both tasks stop on
 ``a_env_room`` (no issue meets a full environment), which needs a bound on
 each group's writes in flight that has not been written. In the small build
-that bound is above the environment's 16 entries (see the known issues). The
-tasks took 143 s of wall time and 136 s of CPU time (large) and 90 s and
+that bound is above the environment's 16 entries (see the known issues). Run
+with ``sby -f dv/formal/hazard/hazard.sby`` and the task name (no make
+target runs them), the tasks took 143 s of wall time and 136 s of CPU time (large) and 90 s and
 93 s (small), confined to six cores of the shared machine beside one other
 proof. These invariants
 look inside the sequencer and depend on the environment's tags, so they are
