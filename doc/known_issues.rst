@@ -303,10 +303,9 @@ Missed targets
 Layout
 ------
 
-Every run of ``make pnr`` passes its criteria (README, Layout), each run by
-its own target. ``make pnr``, which runs them in turn, was not run as one
-command. The settings that some runs needed and the weaknesses of what the
-runs prove are these.
+Every run of ``make pnr`` passes its criteria (README, Layout), in one run
+of ``make pnr`` on the final RTL. The settings that some runs needed and the
+weaknesses of what the runs prove are these.
 
 - Whole small build (``make pnr-small``): it passes only at 35% utilization
   with 6 um macro halos. At 45% with 2 um halos global routing stopped with
