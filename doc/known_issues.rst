@@ -257,14 +257,13 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: ``.ci/run`` took 94 minutes confined to two cores before its
-  Verilator builds were split and the decoder bench's C++ was compiled at
-  ``-O1``, over the limit of 80 minutes and far from the aim of 30
-  (:doc:`verification`). A two-core run with those changes, beside other
-  work on the rest of the machine, was not timed to its end, so the limit is
-  not shown to be met. In that run ``make test`` was still making its shared
-  builds after 30 minutes, and ``make formal`` and ``make mutants`` used
-  twice and five times the CPU time of the earlier tree.
+- CI time: ``.ci/run`` passed in 74.5 minutes on a clean clone confined to
+  two cores with an empty home directory, within the limit of 80 minutes but
+  far from the aim of 30 (:doc:`verification`). The run is bound by its
+  CPU time, 8,713 s, of which the top-level tests of both builds in the
+  simulator take 2,767 s, the Verilator build and runs of the top-level
+  coverage tests 2,395 s and the shared builds of ``make test`` 1,384 s.
+  Every top-level test compiles the design again in its own simulator run.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (one run of ``make synth`` on the final RTL, README). Every

@@ -136,7 +136,51 @@ minutes on two cores that nothing else used, with 79 of its 118 files compiled a
 one of them alone past 11 minutes of CPU time, so that model stays at
 ``-O0``.
 
-@@CI_TIMING@@
+``.ci/run`` was timed on a clean clone with an empty ``HOME`` and
+``CI=true``, confined to two cores of the 8-core machine
+(``taskset -c 6,7``) while ``make pnr`` used the other six, up to 13 GB of
+the 23 GB of memory with it. It passed in 4,469 s (74.5 minutes), within the
+limit of 80 minutes and far from the aim of 30. An earlier run of nearly the
+same tree, beside other layout runs, passed in 4,160 s (69.3 minutes).
+The steps took:
+
+========================  ==========  ==========
+step                      wall        CPU
+========================  ==========  ==========
+vector sets, alone        234 s       440 s
+``make elab``             31 s        6 s
+``make mutants-equiv``    361 s       81 s
+``make lint``             518 s       114 s
+``make mutants``          530 s       369 s
+``make formal``           1,312 s     465 s
+``make test-verilator``   2,264 s     1,129 s
+``make test``             4,121 s     4,843 s
+``make coverage``         4,235 s     1,266 s
+========================  ==========  ==========
+
+Together they used 8,713 s of CPU time, so two cores can finish no sooner
+than about 73 minutes, and the run is bound by its CPU time, not by the
+order of its steps. Within ``make test`` the shared builds took 1,384 s of
+CPU time and the suites the rest, most of it in the top-level tests in the
+simulator:
+
+==============================  ==========
+suite                           CPU
+==============================  ==========
+``test-top-large``              1,473 s
+``test-top``                    1,103 s
+``test-inpath``                 343 s
+``test-top-macros-large``       109 s
+``test-top-macros``             82 s
+``test-decoder-issue``          150 s
+``test-decoder-hazard``         83 s
+``model-test``                  46 s
+the other eight suites          71 s
+==============================  ==========
+
+``make test-verilator`` builds the top-level coverage model and runs
+``mem_qpsk`` on it, and ``make coverage`` runs the other 12 tests of its set
+on that model, so the Verilator top-level runs take 2,395 s.
 
 Mutants
 -------
@@ -294,7 +338,8 @@ Coverage
 --------
 
 ``make coverage`` runs the unit benches again on their coverage builds
-from ``make test`` and the top-level tests below on the Verilator build of
+from ``make test`` (in CI it takes the data and verdicts of ``make test``'s
+own runs instead) and the top-level tests below on the Verilator build of
 the small top from ``make test-verilator``, merges the data with
 ``verilator_coverage`` and writes ``build/coverage/report.txt``. The unit
 benches cannot reach the record, error, reset and interrupt cover points, so
@@ -314,10 +359,12 @@ their reasons are kept in ``dv/coverage/exclusions.txt``, which the report
 reads. A line is hit when any block that contains it ran, and a branch is
 one arm of an ``if`` or a ``case`` item.
 
-The figures below come from the ``make coverage`` step of one run of
-``.ci/run`` on a clean clone of the final tree, which ran 636 unit-bench
-checks and the 13 top-level tests of the set, all passing. Every cover point
-of the table above was hit (``cp_error.cell_count`` and
+The figures below come from the data of the ``make coverage`` step of the
+two-core run of ``.ci/run`` described above, which judged 854 unit-bench
+checks from ``make test`` and ran the 13 top-level tests of the set, all
+passing. The report was written again from the same data by ``make
+coverage-report`` once the elaboration-only functions were excluded. Every
+cover point of the table above was hit (``cp_error.cell_count`` and
 ``cp_error.code_invalid`` 3 times each by ``frame_errors``, and
 ``c_core_reset_busy`` once by ``reset_core_reads``). The bound checkers and
 the macro simulation models are excluded whole, and so are the functions
@@ -328,17 +375,17 @@ decoder and the bit deinterleaver, with the reasons in
 ========  ==================  ==================
 folder    lines               branches
 ========  ==================  ==================
-bch       392/448 87.5%       140/140 100.0%
-bitdi     1245/1263 98.6%     396/400 99.0%
+bch       392/394 99.5%       140/140 100.0%
+bitdi     1251/1259 99.4%     396/400 99.0%
 cellin    768/780 98.5%       243/250 97.2%
-common    97/97 100.0%        50/50 100.0%
+common    100/100 100.0%      52/52 100.0%
 demap     189/189 100.0%      74/74 100.0%
-ldpc      314/314 100.0%      100/100 100.0%
+ldpc      300/300 100.0%      94/94 100.0%
 out       239/239 100.0%      79/80 98.8%
-pool      484/484 100.0%      212/212 100.0%
-regs      523/523 100.0%      112/112 100.0%
+pool      373/373 100.0%      166/166 100.0%
+regs      524/524 100.0%      112/112 100.0%
 seq       457/461 99.1%       134/136 98.5%
-total     4708/4798 98.1%     1540/1554 99.1%
+total     4593/4619 99.4%     1490/1504 99.1%
 ========  ==================  ==================
 
 The lines and branches left unhit were not examined one by one for whether

@@ -136,7 +136,8 @@ a top-level test in the large build.
 | the same, whole small build | 0 ps or more | +7 ps | `make synth` (`make synth-top-small`) |
 | worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -244 ps (pool decode read into the sequencer's first-touch flags, see the known issues) | `make synth` (`make synth-top`) |
 | the same, whole small build | 0 ps or more | -154 ps (bit deinterleaver parity staging) | `make synth` (`make synth-top-small`) |
-| line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 98.1% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
+| wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 74.5 minutes | `.ci/run` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
 cells' area, with the PDK macros' area in parentheses where the unit has
