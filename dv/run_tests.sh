@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # runs each suite target, adds up the suites' closing lines and checks the
-# failures against the known-issues list; with RUN_TESTS_FROM=FILE it runs
-# nothing and judges the records of runs that ended after FILE was written
+# failures against the known-issues list. With RUN_TESTS_FROM=FILE it runs
+# nothing and judges the records of runs that ended after FILE was written.
 set -u
 build=${BUILD:-build}
 logs="$build/test-logs"
@@ -13,8 +13,8 @@ passed=0
 failed=0
 unexpected=0
 
-# the CPU seconds of everything this shell has run and waited for; times
-# must run in this shell, since a subshell starts its count from zero
+# the CPU seconds of everything this shell has run and waited for. times
+# must run in this shell, since a subshell starts its count from zero.
 cpu_seconds() {
   LC_ALL=C times >"$1"
   tail -n 1 "$1" | awk '{
@@ -83,6 +83,10 @@ for suite in "$@"; do
     done < <(grep -E '^FAIL[: ] *' "$log" | sed -E 's/^FAIL[: ] *([^ :]+).*/\1/' | sort -u)
     if [ "$f" -gt 0 ] && ! grep -qE '^FAIL[: ]' "$log"; then
       echo "  failures without names in $log"
+      unexpected=$((unexpected + 1))
+    fi
+    if [ "$rc" -ne 0 ] && [ "$f" -eq 0 ] && ! grep -qE '^FAIL[: ]' "$log"; then
+      echo "  exit $rc without a named failure in $log"
       unexpected=$((unexpected + 1))
     fi
   fi
