@@ -9,7 +9,7 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No top-level test of ``make test`` fails.
+No test of ``make test`` fails.
 
 Surviving mutants
 -----------------
@@ -72,13 +72,13 @@ property-directed reachability stopped at a 10-minute limit and k-induction
 was stopped after 12 minutes, which is why the BCH miters cut the blocks that
 the mutated line leaves alone. Property-directed reachability on the
 satellite lane took 228 seconds for M07 and over 10 minutes for M19 on a
-loaded machine, so those miters now carry helper invariants and are proved by
+loaded machine, so those miters carry helper invariants and are proved by
 k-induction as well.
 Each mutated line of M07, M19, M21, M26, M47 and M48 is redundant logic, and
 none is removed to make its row disappear.
 
-Weaknesses found by probes
---------------------------
+Weaknesses
+----------
 
 These do not fail a test today.
 
@@ -238,7 +238,7 @@ Missed targets
 - Formal: of the pool's eleven properties, only ``a_alloc_answer`` and
   ``a_grant_range`` are proved complete (``pool_answer``). The ownership,
   decoder-order, BCH-order and output-order proofs stay bounded at depths 14,
-  10, 11 and 12 (``make formal``). The harness now holds helper invariants
+  10, 11 and 12 (``make formal``). The harness holds helper invariants
   that tie the pool's chunk, decode and order queues and done lists to the
   checker's record of each frame, checked bounded at depth 8
   (``pool_invariants``), but the induction step with them did not finish:
@@ -257,12 +257,13 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: ``.ci/run`` passed in 74.5 minutes on a clean clone confined to
-  two cores with an empty home directory, within the limit of 80 minutes but
+- CI time: ``.ci/run`` passed in 74.6 minutes on a clean clone confined to
+  two cores with an empty home directory, within the CI limit of 80 minutes but
   far from the aim of 30 (:doc:`verification`). The run is bound by its
   CPU time, 8,713 s, of which the top-level tests of both builds in the
-  simulator take 2,767 s, the Verilator build and runs of the top-level
-  coverage tests 2,395 s and the shared builds of ``make test`` 1,384 s.
+  simulator take 2,767 s, the Verilator top-level model with its 13
+  coverage tests and the coverage report 2,395 s and the shared builds of
+  ``make test`` 1,384 s.
   Every top-level test compiles the design again in its own simulator run.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
@@ -289,7 +290,7 @@ Missed targets
   short one). Sending them on a side port into a second table register set
   needs the bit deinterleaver to hold a second set too. Behind a column-row
   frame the next header also waits for the column delay line (see the first
-  probe item), so in the large build memory frames on the memory lane alone
+  weakness), so in the large build memory frames on the memory lane alone
   came up to 71 cycles apart (``make test-top-input_rate_memory
   TB_CONFIG=large``). That test leaves the cycles of a gap in which a beat
   was refused out of its bound of 65, so it passes with these gaps.
@@ -333,7 +334,7 @@ weaknesses of what the runs prove are these.
   core's APP and check-message RAMs (``macro_rd_data``, which reaches
   ``fresh_rd_data``). The BCH
   decoder's error-list flops (``mgz_ram_1r1w``, 24 words and a 5-bit index)
-  leave their unused addresses x, although the decoder no longer reads past
+  leave their unused addresses x, although the decoder never reads past
   the list and its bound checker asserts so. The sequencer's reads through
   all 256 group numbers leave no x, and its check, like those of the output
   unit and the demapper, compares x strictly.

@@ -131,23 +131,25 @@ The top-level coverage model of ``make test-verilator``, split, took 574 s
 of wall time and 877 s of CPU time on two otherwise idle cores. Merged, as
 before, it took 941 s of CPU time on cores shared with other work, so the
 split costs no CPU time there. ``mem_qpsk`` runs for 363 s on it. A build
-of the same model with its fast-path files at ``-O1`` was stopped after 30
+of the same model with its fast-path files at ``-O1`` (``COV_TB_CFLAGS=-g0``
+and ``-MAKEFLAGS OPT_FAST=-O1`` added to ``VERILATOR_SPLIT``) was stopped after 30
 minutes on two cores that nothing else used, with 79 of its 118 files compiled and
 one of them alone past 11 minutes of CPU time, so that model stays at
 ``-O0``.
 
 ``.ci/run`` was timed on a clean clone with an empty ``HOME`` and
-``CI=true``, confined to two cores of the 8-core machine
-(``taskset -c 6,7``) while ``make pnr`` used the other six, up to 13 GB of
-the 23 GB of memory with it. It passed in 4,469 s (74.5 minutes), within the
-limit of 80 minutes and far from the aim of 30. An earlier run of nearly the
-same tree, beside other layout runs, passed in 4,160 s (69.3 minutes).
-The steps took:
+``CI=true``, confined to two cores of an 8-core machine (``taskset``) while
+``make pnr`` used the other six, up to 13 GB of the 23 GB of memory with it.
+It passed in 4,477 s (74.6 minutes) from its start, within the CI limit of
+80 minutes and far from the aim of 30. Its steps, from the vector sets on,
+took 4,469 s of it. The packages it installs were already present on that
+machine, so their installation took 8 s, and on a new machine it takes
+longer. The steps took:
 
 ========================  ==========  ==========
 step                      wall        CPU
 ========================  ==========  ==========
-vector sets, alone        234 s       440 s
+``make test-vectors``     234 s       440 s
 ``make elab``             31 s        6 s
 ``make mutants-equiv``    361 s       81 s
 ``make lint``             518 s       114 s
@@ -180,7 +182,8 @@ the other eight suites          71 s
 
 ``make test-verilator`` builds the top-level coverage model and runs
 ``mem_qpsk`` on it, and ``make coverage`` runs the other 12 tests of its set
-on that model, so the Verilator top-level runs take 2,395 s.
+on that model and writes the report, so the Verilator top-level model, its
+13 tests and the coverage report take 2,395 s.
 
 Mutants
 -------
@@ -202,7 +205,7 @@ that does not exist (``g_level[0].min_q``). Neither simulator builds it, so
 its row left the table and M49 was drawn in its place (``dv/mutants/draw.sh
 1 megrez-replacement demap``).
 
-Rows M32 to M49 were run with
+Every row of these six units was run with
 ``make mutants MUTANT_UNITS="seq demap regs"`` (63 seconds of wall time, two
 mutants at a time) and ``make mutants MUTANT_UNITS="pool bch bitdi"``. Every
 mutant that survived its bench was proved equivalent, and none of these units
@@ -361,9 +364,10 @@ one arm of an ``if`` or a ``case`` item.
 
 The figures below come from the data of the ``make coverage`` step of the
 two-core run of ``.ci/run`` described above, which judged 854 unit-bench
-checks from ``make test`` and ran the 13 top-level tests of the set, all
-passing. The report was written again from the same data by ``make
-coverage-report`` once the elaboration-only functions were excluded. Every
+checks from ``make test`` and took the 13 top-level tests of the set
+(``mem_qpsk`` from ``make test-verilator``, 12 run by coverage), all
+passing. The figures are the report that ``make coverage-report`` writes
+from that data with the current exclusions. Every
 cover point of the table above was hit (``cp_error.cell_count`` and
 ``cp_error.code_invalid`` 3 times each by ``frame_errors``, and
 ``c_core_reset_busy`` once by ``reset_core_reads``). The bound checkers and

@@ -29,7 +29,7 @@ cov_file = +verilator+coverage+file+$(1)
 
 # COV_UNITS_FROM=FILE takes the unit benches' data and verdicts from a make
 # test that started after FILE was written, instead of running the benches
-# again; CI gives the file it writes before its steps start
+# again. CI gives the file it writes before its steps start.
 COV_UNITS_FROM ?=
 
 # the report also fails the run when a bench or test failed unexpectedly
@@ -53,7 +53,7 @@ coverage-units:
 	@set -o pipefail; BUILD=$(BUILD) dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
 
 # the verdicts of make test's runs of the same suites, judged by the same
-# runner; a suite with no record after COV_UNITS_FROM fails
+# runner, where a suite with no record after COV_UNITS_FROM fails
 coverage-units-reused:
 	@mkdir -p $(COV_DIR)
 	@set -o pipefail; BUILD=$(BUILD) RUN_TESTS_FROM=$(COV_DIR)/units.start \

@@ -137,7 +137,7 @@ a top-level test in the large build.
 | worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -244 ps (pool decode read into the sequencer's first-touch flags, see the known issues) | `make synth` (`make synth-top`) |
 | the same, whole small build | 0 ps or more | -154 ps (bit deinterleaver parity staging) | `make synth` (`make synth-top-small`) |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
-| wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 74.5 minutes | `.ci/run` |
+| wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 74.6 minutes | `.ci/run` |
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
 cells' area, with the PDK macros' area in parentheses where the unit has
@@ -193,7 +193,7 @@ halos around their macros (`syn/config.mk`). A run keeps its reports, its
 routed netlist and its equivalence result, and removes the databases of its
 stages once its figures are read (`PNR_KEEP_DATABASES=1` keeps them). The
 whole small build needs up to 13 GB of memory, so `make pnr` lays it out
-alone on six cores and then the units three at a time on two cores each.
+alone on six cores and then the units three at a time, three threads each.
 
 Slacks are the worst over each corner's paths, in ps. Every figure comes
 from one run of `make pnr` on the final RTL, which passed in 103 minutes on
