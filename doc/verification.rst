@@ -130,12 +130,12 @@ Without optimization the same runs took 95 s and 446 s.
 The top-level coverage model of ``make test-verilator``, split, took 574 s
 of wall time and 877 s of CPU time on two otherwise idle cores. Merged, as
 before, it took 941 s of CPU time on cores shared with other work, so the
-split costs no CPU time there. ``mem_qpsk`` runs for 363 s on it. A build
-of the same model with its fast-path files at ``-O1`` (``COV_TB_CFLAGS=-g0``
-and ``-MAKEFLAGS OPT_FAST=-O1`` added to ``VERILATOR_SPLIT``) was stopped after 30
-minutes on two cores that nothing else used, with 79 of its 118 files compiled and
-one of them alone past 11 minutes of CPU time, so that model stays at
-``-O0``.
+split costs no CPU time there. ``mem_qpsk`` runs for 363 s on it. A build of
+the same model with its fast-path files at ``-O1`` (``COV_TB_CFLAGS=-g0``
+and ``-MAKEFLAGS OPT_FAST=-O1`` added to ``VERILATOR_SPLIT``) was stopped
+after 30 minutes on two cores that nothing else used, with 79 of its 118
+files compiled and one of them alone past 11 minutes of CPU time, so that
+model stays at ``-O0``.
 
 ``.ci/run`` was timed on a clean clone with an empty ``HOME`` and
 ``CI=true``, confined to two cores of an 8-core machine (``taskset``) while
