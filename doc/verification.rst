@@ -144,7 +144,8 @@ It passed in 4,477 s (74.6 minutes) from its start, within the CI limit of
 80 minutes and far from the aim of 30. Its steps, from the vector sets on,
 took 4,469 s of it. The packages it installs were already present on that
 machine, so their installation took 8 s, and on a new machine it takes
-longer. The steps took:
+longer. A later run of the same steps on eight cores, on the tree with the
+test runner's last change, passed in 1,351 s. The two-core run's steps took:
 
 ========================  ==========  ==========
 step                      wall        CPU
@@ -367,7 +368,8 @@ two-core run of ``.ci/run`` described above, which judged 854 unit-bench
 checks from ``make test`` and took the 13 top-level tests of the set
 (``mem_qpsk`` from ``make test-verilator``, 12 run by coverage), all
 passing. The figures are the report that ``make coverage-report`` writes
-from that data with the current exclusions. Every
+from that data with the current exclusions, and the eight-core run gave the
+same figures. Every
 cover point of the table above was hit (``cp_error.cell_count`` and
 ``cp_error.code_invalid`` 3 times each by ``frame_errors``, and
 ``c_core_reset_busy`` once by ``reset_core_reads``). The bound checkers and
