@@ -13,10 +13,10 @@ passed=0
 failed=0
 unexpected=0
 
-# the CPU seconds of everything this shell has run and waited for. times
-# must run in this shell, since a subshell starts its count from zero.
-cpu_seconds() {
-  LC_ALL=C times >"$1"
+# the CPU seconds of the children's line of a file that times wrote. times
+# itself must run in the shell whose children are counted, since a subshell
+# starts its count from zero.
+cpu_of() {
   tail -n 1 "$1" | awk '{
     split($1, u, /[ms]/); split($2, s, /[ms]/); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }'
 }
@@ -28,8 +28,8 @@ if [ -z "$from" ]; then
   prepare_start=$(date +%s)
   make --no-print-directory -k -j "$jobs" test-prepare >"$logs/prepare.log" 2>&1
   prepare_rc=$?
-  cpu_seconds "$logs/prepare.times" >"$logs/prepare.cpu"
-  echo "test-prepare: exit $prepare_rc after $(($(date +%s) - prepare_start)) s, $(cat "$logs/prepare.cpu") s CPU"
+  LC_ALL=C times >"$logs/prepare.times"
+  echo "test-prepare: exit $prepare_rc after $(($(date +%s) - prepare_start)) s, $(cpu_of "$logs/prepare.times") s CPU"
 
   # the suites run side by side and are judged in list order
   for suite in "$@"; do
@@ -38,9 +38,8 @@ if [ -z "$from" ]; then
       start=$(date +%s)
       make --no-print-directory "$suite" >"$logs/$suite.log" 2>&1
       rc=$?
-      # the CPU seconds of everything the suite ran, from the children's line
-      cpu_seconds "$logs/$suite.times" >"$logs/$suite.cpu"
-      echo "$rc $(($(date +%s) - start)) $(cat "$logs/$suite.cpu")" >"$logs/$suite.rc"
+      LC_ALL=C times >"$logs/$suite.times"
+      echo "$rc $(($(date +%s) - start)) $(cpu_of "$logs/$suite.times")" >"$logs/$suite.rc"
     ) &
   done
   wait
@@ -51,8 +50,6 @@ fi
 
 for suite in "$@"; do
   log="$logs/$suite.log"
-  read -r rc seconds cpu < <(cat "$logs/$suite.rc" 2>/dev/null || echo "255 0 0")
-  line=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -n 1)
   # a record from before RUN_TESTS_FROM is no run of this one
   if [ -n "$from" ] && [ ! "$logs/$suite.rc" -nt "$from" ]; then
     echo "FAIL $suite: no run that ended after $from"
@@ -60,6 +57,8 @@ for suite in "$@"; do
     unexpected=$((unexpected + 1))
     continue
   fi
+  read -r rc seconds cpu < <(cat "$logs/$suite.rc" 2>/dev/null || echo "255 0 0")
+  line=$(grep -E '^([A-Za-z-]+: )?[0-9]+ passed, [0-9]+ failed' "$log" 2>/dev/null | tail -n 1)
   if [ -z "$line" ]; then
     echo "FAIL $suite: no result line (exit $rc), see $log"
     failed=$((failed + 1))
@@ -81,12 +80,9 @@ for suite in "$@"; do
         echo "  known failure: $suite $name"
       fi
     done < <(grep -E '^FAIL[: ] *' "$log" | sed -E 's/^FAIL[: ] *([^ :]+).*/\1/' | sort -u)
-    if [ "$f" -gt 0 ] && ! grep -qE '^FAIL[: ]' "$log"; then
-      echo "  failures without names in $log"
-      unexpected=$((unexpected + 1))
-    fi
-    if [ "$rc" -ne 0 ] && [ "$f" -eq 0 ] && ! grep -qE '^FAIL[: ]' "$log"; then
-      echo "  exit $rc without a named failure in $log"
+    # failures or a non-zero exit with no test named cannot be matched
+    if ! grep -qE '^FAIL[: ]' "$log"; then
+      echo "  exit $rc and $f failures without names in $log"
       unexpected=$((unexpected + 1))
     fi
   fi

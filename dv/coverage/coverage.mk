@@ -25,7 +25,7 @@ COV_VFLAGS = --coverage-line --coverage-user -CFLAGS $(UNIT_CFLAGS)
 # each run writes its data beside its log, under a name of its own
 cov_file = +verilator+coverage+file+$(1)
 
-.PHONY: coverage coverage-units coverage-units-reused coverage-top coverage-report test-verilator
+.PHONY: coverage coverage-units coverage-top coverage-report test-verilator
 
 # COV_UNITS_FROM=FILE takes the unit benches' data and verdicts from a make
 # test that started after FILE was written, instead of running the benches
@@ -36,27 +36,18 @@ COV_UNITS_FROM ?=
 coverage:
 	@rm -rf $(COV_DIR)/report.txt $(COV_DIR)/*.status $(COV_DIR)/unit-data.txt
 	@mkdir -p $(COV_DIR)
-ifeq ($(COV_UNITS_FROM),)
-	@touch $(COV_DIR)/units.start
+	@touch $(if $(COV_UNITS_FROM),-r $(COV_UNITS_FROM)) $(COV_DIR)/units.start
 	@$(MAKE) --no-print-directory coverage-units; echo $$? > $(COV_DIR)/units.status
-else
-	@touch -r $(COV_UNITS_FROM) $(COV_DIR)/units.start
-	@$(MAKE) --no-print-directory coverage-units-reused; echo $$? > $(COV_DIR)/units.status
-endif
 	@$(MAKE) --no-print-directory coverage-top; echo $$? > $(COV_DIR)/top.status
 	@$(MAKE) --no-print-directory coverage-report
 
-# the benches run again on the builds of make test; only data files written
-# by these runs are merged
+# the benches run again on the builds of make test, and only data files
+# written by these runs are merged. With COV_UNITS_FROM the runner judges
+# make test's own runs instead, and a suite with no record after the stamp
+# fails.
 coverage-units:
 	@mkdir -p $(COV_DIR)
-	@set -o pipefail; BUILD=$(BUILD) dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
-
-# the verdicts of make test's runs of the same suites, judged by the same
-# runner, where a suite with no record after COV_UNITS_FROM fails
-coverage-units-reused:
-	@mkdir -p $(COV_DIR)
-	@set -o pipefail; BUILD=$(BUILD) RUN_TESTS_FROM=$(COV_DIR)/units.start \
+	@set -o pipefail; BUILD=$(BUILD) $(if $(COV_UNITS_FROM),RUN_TESTS_FROM=$(COV_DIR)/units.start) \
 	  dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
 
 # the top-level build runs a few tests only, so its C++ is compiled without
