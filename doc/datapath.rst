@@ -17,7 +17,7 @@ point count, the QAM step ``A`` and the output shift ``S`` (0 to 63). Table set
 word layouts are in :doc:`interface`.
 
 The demapper produces ``b`` raw metrics ``raw[k]``, ``k = 0 .. b-1``, per cell,
-then weights and saturates each one in the same way for both classes.
+then weights and saturates each one in the same way for every class.
 
 Exhaustive search (class 0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -55,20 +55,70 @@ of the Q axis, so ``raw[2n] = L_I[n]`` and ``raw[2n+1] = L_Q[n]``. The matching
 Gray labelling is: bit ``2n`` (``2n+1``) is 0 when ``L[n]`` is positive for the
 point's own I (Q) level.
 
+Rotated square QAM (class 2)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only memory frames carry this class. Transmitted cell ``i`` holds the I
+component of constellation point ``i`` and the Q component of point ``i - 1``
+(modulo the frame's cell count ``n``), so the memory lane pairs the received
+cells before the demapper. Cell ``c`` of the frame is demapped from
+
+.. code-block:: text
+
+   I  = I_rx[c]          wI = csi_rx[c]
+   Q  = Q_rx[c + 1]      wQ = csi_rx[c + 1]       for c = 0 .. n-2
+   Q  = Q_rx[0]          wQ = csi_rx[0]           for c = n-1
+
+For ``2**b`` points, ``h = b / 2`` (b is 2, 4, 6 or 8) and ``a`` and ``e``
+run over the odd integers from ``-(2**h - 1)`` to ``2**h - 1``. The table set
+gives the signed 12-bit basis ``U1, U2, V1, V2``, and point ``(a, e)`` lies at
+
+.. code-block:: text
+
+   sI = a*U1 + e*U2                         |sI| <= 2047 by the table check
+   sQ = a*V1 + e*V2                         |sQ| <= 2047
+   m(a, e) = wI*(I - sI)**2 + wQ*(Q - sQ)**2   33 bits unsigned
+
+The label of point ``(a, e)`` has bit ``2n`` equal to ``g_n(a)`` and bit
+``2n + 1`` equal to ``g_n(e)``, ``n = 0 .. h-1``, where ``g`` is the Gray
+labelling of square QAM at step 1:
+
+.. code-block:: text
+
+   L[0] = v
+   L[n] = (1 << (h - n)) - |L[n-1]|        for n = 1 .. h-1
+   g_n(v) = 1 if L[n] < 0 else 0
+
+A zero basis rotation (``U2 = V1 = 0``, ``U1 = V2 = A``) therefore labels its
+points as class 1 does. The raw metric of bit ``k`` is
+
+.. code-block:: text
+
+   m0[k]  = min of m(a, e) over the points whose label bit k is 0
+   m1[k]  = min of m(a, e) over the points whose label bit k is 1
+   raw[k] = m1[k] - m0[k]                  34 bits signed
+
+The result is exact, so it depends only on these definitions and not on how
+the minima are found. The demapper finds them without forming all points, by
+the row and column method in :doc:`architecture`.
+
 Weighting, rounding and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 .. code-block:: text
 
-   w    = (csi * ns) >> 8                  16 bits unsigned
-   p    = raw[k] * w                        44 bits signed
+   w    = (csi * ns) >> 8                  16 bits unsigned, classes 0 and 1
+   w    = ns                                16 bits unsigned, class 2
+   p    = raw[k] * w                        50 bits signed
    mag  = |p|
    r    = (mag + (1 << (S-1))) >> S         for S >= 1
    r    = mag                               for S == 0
    llr  = sign(p) * min(r, 31)              6 bits signed
 
 Rounding is half away from zero and saturation is symmetric, so ``llr`` lies
-in -31 to +31 and ``-32`` never occurs.
+in -31 to +31 and ``-32`` never occurs. The weights of class 2 act inside its
+metric, so its ``S`` is about 8 larger than that of class 0 for the same
+scale.
 
 Bit deinterleaver
 -----------------

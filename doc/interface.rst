@@ -150,7 +150,10 @@ slot stays free afterwards. It then reads the cells and streams them to the
 demapper at up to one cell a cycle. The frame's header and its 64 table words
 reach the demapper in the 65 cycles after the last cell of the frame before
 it, and its first cell in the cycle after them, when the demapper, the
-memory and the satellite lane do not hold the lane back.
+memory and the satellite lane do not hold the lane back. A frame whose table
+set has CLASS 2 (rotated) takes one cycle more before its first cell, because
+the lane holds each cell until the next one arrives (see the Q delay in
+:doc:`datapath`).
 DESC_RD advances when the frame is admitted, and the frame index is given
 then. A descriptor read for a stream that is paused or disabled before
 admission stays in the ring. A memory frame whose code-slot header is invalid,
@@ -399,13 +402,16 @@ Table sets
 =======  =======  ==================================================================
 word     name     fields
 =======  =======  ==================================================================
-0        MOD      [1:0] CLASS (0 exhaustive search, 1 square QAM), [7:4] BITS per
-                  cell (2 to 12), [13:8] POINTS (1 to 32), [21:16] SHIFT
+0        MOD      [1:0] CLASS (0 exhaustive search, 1 square QAM, 2 rotated
+                  square QAM), [7:4] BITS per cell (2 to 12), [13:8] POINTS
+                  (1 to 32), [21:16] SHIFT
 1        QAM      [11:0] STEP A
 2        ILV      [1:0] MODE (0 sequential, 1 column-row), [4] PARITY_REORDER,
                   [12:8] COLUMNS (1 to 24)
 3        ROWS     [15:0] rows per column
-4-7      --       reserved
+4        ROT_I    [11:0] U1, [23:12] U2, signed lattice basis of the I component
+5        ROT_Q    [11:0] V1, [23:12] V2, signed lattice basis of the Q component
+6-7      --       reserved
 8-39     POINT    word 8 + j: [11:0] I, [23:12] Q, [28:24] LABEL of point j
 40-63    COLUMN   word 40 + c: [15:0] TWIST of column c, [20:16] DEMUX entry D[c]
 =======  =======  ==================================================================
@@ -413,6 +419,10 @@ word     name     fields
 The bit deinterleaver serves these table sets:
 
 * CLASS 0 with BITS 2 to 5, CLASS 1 with an even BITS from 2 to 12,
+* CLASS 2 on the memory lane only, with BITS 2, 4, 6 or 8 and a basis whose
+  points stay in the signed 12-bit range, that is
+  ``(2**h - 1) * (|U1| + |U2|) <= 2047`` and
+  ``(2**h - 1) * (|V1| + |V2|) <= 2047`` with ``h = BITS / 2``,
 * MODE 0, with PARITY_REORDER only if ``BITS <= Q <= 135``,
 * MODE 1 with COLUMNS equal to BITS or twice BITS and at most 24,
   ROWS * COLUMNS equal to N, every TWIST below ROWS and a DEMUX list that
@@ -421,7 +431,8 @@ The bit deinterleaver serves these table sets:
   those columns have no twist and ``Q <= 72``.
 
 Any other table set, or K_GROUPS not below the frame's group count, ends the
-frame with error code TABLE, on either lane. A frame whose cells do not add up
+frame with error code TABLE, on either lane. A satellite frame mapped to a
+CLASS 2 table set is therefore admitted, takes its cells and ends with TABLE. A frame whose cells do not add up
 to exactly N LLRs ends with error code CELL_COUNT. A memory frame whose
 descriptor cell count is wrong ends with CELL_COUNT before any table check.
 

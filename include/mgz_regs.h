@@ -230,6 +230,8 @@
 #define MGZ_TBL_QAM                    1u
 #define MGZ_TBL_ILV                    2u
 #define MGZ_TBL_ROWS                   3u
+#define MGZ_TBL_ROT_I                  4u
+#define MGZ_TBL_ROT_Q                  5u
 #define MGZ_TBL_POINT(point)           (8u + (point))
 #define MGZ_TBL_COLUMN(column)         (40u + (column))
 #define MGZ_TBL_POINTS                 32u
@@ -245,6 +247,7 @@
 #define MGZ_TBL_MOD_SHIFT_MASK         0x003F0000u
 #define MGZ_CLASS_SEARCH               0u
 #define MGZ_CLASS_SQUARE_QAM           1u
+#define MGZ_CLASS_ROTATED_QAM          2u
 
 #define MGZ_TBL_QAM_STEP_SHIFT         0u
 #define MGZ_TBL_QAM_STEP_MASK          0x00000FFFu
@@ -260,6 +263,12 @@
 
 #define MGZ_TBL_ROWS_SHIFT             0u
 #define MGZ_TBL_ROWS_MASK              0x0000FFFFu
+
+/* rotated lattice basis, signed 12-bit: ROT_I holds U1 and U2, ROT_Q V1 and V2 */
+#define MGZ_TBL_ROT_FIRST_SHIFT        0u
+#define MGZ_TBL_ROT_FIRST_MASK         0x00000FFFu
+#define MGZ_TBL_ROT_SECOND_SHIFT       12u
+#define MGZ_TBL_ROT_SECOND_MASK        0x00FFF000u
 
 #define MGZ_TBL_POINT_I_SHIFT          0u
 #define MGZ_TBL_POINT_I_MASK           0x00000FFFu

@@ -234,7 +234,10 @@ package mgz_pkg;
 
   localparam int unsigned BEAT_PAYLOAD_W = 40;
 
+  // csi weighs i and csi_q weighs q; they differ only in a rotated frame,
+  // whose q comes from the next received cell
   typedef struct packed {
+    logic [CSI_W-1:0] csi_q;
     logic [CSI_W-1:0] csi;
     logic signed [IQ_W-1:0] q;
     logic signed [IQ_W-1:0] i;

@@ -100,6 +100,8 @@ package mgz_regs_pkg;
       mask = 32'h0000_1F13;
     end else if (word == 6'd3) begin
       mask = 32'h0000_FFFF;
+    end else if (word == 6'd4 || word == 6'd5) begin
+      mask = 32'h00FF_FFFF;
     end else if (word < 6'd8) begin
       mask = 32'h0000_0000;
     end else if (word < 6'd40) begin
