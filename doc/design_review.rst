@@ -9,7 +9,9 @@ requirements by working concrete cases through it, which added R-19 to R-21,
 and again by a reviewer who had only the requirements and the changed plan,
 which added R-22 to R-25. Working the plan for the parity word queues through
 its frame boundary added R-26, and a reviewer who had only the requirements and
-that plan added R-27 to R-29.
+that plan added R-27 to R-29. The plan for rotated constellations was
+reviewed twice by reviewers who had only the requirements and the plan, which
+added R-30 to R-32 and then R-33 to R-35.
 Each row gives the case that failed on the plan, its severity, the fix now in
 the specification, and the test or run that covers it. A
 covering test marked *planned* does not exist yet and is listed in
@@ -330,3 +332,62 @@ covering test marked *planned* does not exist yet and is listed in
      - ``test-inpath`` and ``sim-inpath`` scenario ``colrow_short_behind``
        (short 8PSK 2/3, 16APSK 2/3 and 32APSK 4/5 behind those frames, full
        pool rate, no cell refused)
+   * - R-30
+     - Enumerating the rotated lattice costs, for 256-QAM, 512 point adds,
+       592 compare-selects and a 256-entry metric array, about 15 to 18
+       stages and 30,000 pipeline flops in each build.
+     - minor
+     - Every row and column of the lattice is convex in the other index, so
+       its minimum is one evaluation at the odd index found by comparing a
+       key against shared thresholds. No metric array is built.
+     - ``test-inpath`` rotated scenarios (every size against the model) and
+       ``make synth-demap`` at 2,222 ps with the flop count in the README
+   * - R-31
+     - With an unconstrained basis (15 x 2,048 a term) a difference reaches
+       63,488 and a metric needs 42 bits, which sets every adder and
+       comparator width.
+     - minor
+     - The table check refuses a basis whose points leave the signed 12-bit
+       range (error code TABLE), so differences fit 13 bits and metrics 33.
+     - ``rotated_basis`` (a basis one step outside the range ends with
+       TABLE, one just inside decodes) in both builds
+   * - R-32
+     - The decomposed metric drops ``E = wI I^2 + wQ Q^2``. For I = 100,
+       Q = 0 and both weights 1 every decomposed point metric is 10,000
+       below the enumerated one, so a point-by-point comparison fails
+       although every LLR is right.
+     - minor
+     - The model compares the raw bit metrics, in which E cancels.
+     - ``make model-test`` (random cells, zero weights on either component,
+       extreme values)
+   * - R-33
+     - A satellite frame mapped to a rotated table set with BITS 7 is
+       dropped as UNMAPPED at admission (7 divides neither frame length),
+       while the plan said every such frame ends with TABLE.
+     - decision
+     - The admission check on BITS comes first for every class. A rotated
+       satellite frame that passes it is admitted, takes its cells and ends
+       with TABLE.
+     - ``rotated_sat`` in both builds and the ``test-inpath`` table-error
+       scenario
+   * - R-34
+     - The plan's cost of 3,000 to 6,000 added flops left out the rows'
+       keys, own terms and thermometer bits, the odd multiples of each key,
+       the wider weighting multipliers and the delay stages added to
+       classes 0 and 1. Counted from its own stage list it is 10,000 to
+       15,000.
+     - minor
+     - The budget is restated, and the layout of the demapper and of the
+       small build is run on the final RTL.
+     - ``make synth-demap``, ``make pnr-demap`` and ``make pnr-small``
+   * - R-35
+     - The held cell was cleared only by a read-error abort. An abort of
+       another code after rotated cell j would leave it held, and the next
+       rotated frame would start with the stale cell and carry one cell beat
+       too many.
+     - data corruption
+     - Every abort and every header clears the held cell and the saved first
+       Q, and the cell input's checker asserts that no cell is held when a
+       header passes.
+     - ``test-cellin`` rotated cases and ``rotated_count`` and
+       ``rotated_reset`` in both builds

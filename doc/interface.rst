@@ -432,7 +432,8 @@ The bit deinterleaver serves these table sets:
 
 Any other table set, or K_GROUPS not below the frame's group count, ends the
 frame with error code TABLE, on either lane. A satellite frame mapped to a
-CLASS 2 table set is therefore admitted, takes its cells and ends with TABLE. A frame whose cells do not add up
+CLASS 2 table set whose BITS passes the admission check (BITS 2 to 12 and
+dividing N) is therefore admitted, takes its cells and ends with TABLE. A frame whose cells do not add up
 to exactly N LLRs ends with error code CELL_COUNT. A memory frame whose
 descriptor cell count is wrong ends with CELL_COUNT before any table check.
 
