@@ -348,6 +348,7 @@ module tb_regs
     if (word == 1) return 32'h0000_0FFF;
     if (word == 2) return 32'h0000_1F13;
     if (word == 3) return 32'h0000_FFFF;
+    if (word == 4 || word == 5) return 32'h00FF_FFFF;
     if (word < 8) return 32'h0;
     if (word < 40) return 32'h1FFF_FFFF;
     return 32'h001F_FFFF;
