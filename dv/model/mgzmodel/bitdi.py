@@ -3,13 +3,16 @@
 import numpy as np
 
 from .codes import CIRC
-from .demap import CLASS_QAM, CLASS_SEARCH, MODE_COLUMN_ROW, MODE_SEQUENTIAL
+from .demap import CLASS_QAM, CLASS_ROTATED, CLASS_SEARCH, MODE_COLUMN_ROW, MODE_SEQUENTIAL, ROTATED_BITS, basis_in_range
 
 # limits of the write buffer's parity tiles and of the column store
 MAX_COLUMNS = 24
 MAX_SEQUENTIAL_Q = 135
 MAX_COLUMN_ROW_Q = 72
 MAX_PARITY_COLUMNS = 2
+
+LANE_MEM = 0
+LANE_SAT = 1
 
 
 class TableError(Exception):
@@ -21,9 +24,9 @@ def parity_columns(ts, n, k):
     return [c for c in range(ts.columns) if (c + 1) * ts.rows > k]
 
 
-def check_served(ts, n, k):
-    """The table sets that the bit deinterleaver serves; any other one ends
-    the frame with error code TABLE."""
+def check_served(ts, n, k, lane=LANE_MEM):
+    """The table sets that the bit deinterleaver serves for a frame of the
+    lane; any other one ends the frame with error code TABLE."""
     q = (n - k) // CIRC
     if k // CIRC >= n // CIRC:
         raise TableError("K_GROUPS %d is not below the frame's %d groups" % (k // CIRC, n // CIRC))
@@ -33,6 +36,13 @@ def check_served(ts, n, k):
     elif ts.cls == CLASS_QAM:
         if ts.bits % 2 or not 2 <= ts.bits <= 12:
             raise TableError("square QAM with %d bits a cell" % ts.bits)
+    elif ts.cls == CLASS_ROTATED:
+        if lane != LANE_MEM:
+            raise TableError("rotated square QAM on the satellite lane")
+        if ts.bits not in ROTATED_BITS:
+            raise TableError("rotated square QAM with %d bits a cell" % ts.bits)
+        if not basis_in_range(ts.bits, ts.basis):
+            raise TableError("rotated basis %s leaves the 12-bit range" % (ts.basis,))
     else:
         raise TableError("invalid demapper class %d" % ts.cls)
     if ts.mode == MODE_SEQUENTIAL:
@@ -59,14 +69,14 @@ def check_served(ts, n, k):
             raise TableError("column-row parity reordering with Q = %d over columns %s" % (q, columns))
 
 
-def positions(ts, n, k, served=True):
+def positions(ts, n, k, served=True, lane=LANE_MEM):
     """Codeword position of every cell bit, shape (cells, b).
 
     served=False skips the served-list check, for a transmitter that sends
     frames the engine must refuse.
     """
     if served:
-        check_served(ts, n, k)
+        check_served(ts, n, k, lane)
     b = ts.bits
     cells = n // b
     c = np.arange(cells)[:, None]
@@ -91,10 +101,10 @@ def positions(ts, n, k, served=True):
     return index.astype(np.int64)
 
 
-def deinterleave(ts, n, k, llrs):
+def deinterleave(ts, n, k, llrs, lane=LANE_MEM):
     """Cell LLRs, shape (cells, b), to the codeword in quasi-cyclic order."""
     out = np.zeros(n, dtype=np.int8)
-    out[positions(ts, n, k)] = llrs
+    out[positions(ts, n, k, lane=lane)] = llrs
     return out
 
 

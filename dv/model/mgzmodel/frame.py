@@ -6,7 +6,7 @@ import numpy as np
 
 from . import bitdi, ldpc
 from .channel import unpack_cells
-from .demap import demap
+from .demap import CLASS_ROTATED, demap
 
 ERR_NONE = 0
 ERR_TABLE = 1
@@ -14,8 +14,8 @@ ERR_CELL_READ = 2
 ERR_CELL_COUNT = 3
 ERR_CODE_INVALID = 4
 
-LANE_MEM = 0
-LANE_SAT = 1
+LANE_MEM = bitdi.LANE_MEM
+LANE_SAT = bitdi.LANE_SAT
 
 RECORD_BYTES = 8192
 STATUS_BYTES = 16
@@ -56,12 +56,29 @@ class Outcome:
     error: int = ERR_NONE
 
 
+def pair_rotated(i, q, csi):
+    """Q pairing of the memory lane: cell c takes I and weight of received
+    cell c and Q and weight of received cell c + 1, the last cell those of
+    cell 0. Returns (I, Q, csi, csi_q) as the demapper takes them."""
+    return np.asarray(i), np.roll(np.asarray(q), -1), np.asarray(csi), np.roll(np.asarray(csi), -1)
+
+
+def demapper_cells(frame):
+    """(I, Q, csi, csi_q) of each cell beat that reaches the demapper."""
+    i, q, csi = unpack_cells(frame.cells)
+    if frame.tables.cls == CLASS_ROTATED and frame.lane == LANE_MEM:
+        return pair_rotated(i, q, csi)
+    return i, q, csi, csi
+
+
 def channel_llrs(frame):
     """Demapper and bit deinterleaver: channel LLRs in quasi-cyclic order."""
     code, ts = frame.code, frame.tables
-    i, q, csi = unpack_cells(frame.cells)
-    llrs = demap(ts, i, q, csi, frame.noise_scale)
-    return bitdi.deinterleave(ts, code.n, code.k, llrs)
+    # the table check comes first, so a refused set is never demapped
+    bitdi.check_served(ts, code.n, code.k, frame.lane)
+    i, q, csi, csi_q = demapper_cells(frame)
+    llrs = demap(ts, i, q, csi, frame.noise_scale, csi_q)
+    return bitdi.deinterleave(ts, code.n, code.k, llrs, frame.lane)
 
 
 def run(frame, bch=None, plans=None):

@@ -76,7 +76,14 @@ def make_code(spec):
 
 def make_tables(spec):
     n = codes.N_SHORT if spec.get("length", "normal") == "short" else codes.N_NORMAL
-    ts = demap.table_set(spec.get("name", spec["modulation"]), spec["modulation"], 0, n, spec.get("style", "sequential"))
+    if spec.get("class") == "rotated":
+        bits = spec["bits"] if "bits" in spec else demap.modulation_bits(spec["modulation"])
+        name = spec.get("name", spec.get("modulation", "rotated_%d" % bits))
+        ts = demap.rotated_table_set(name, bits, 0, n, spec.get("style", "sequential"), spec.get("basis"), spec.get("angle_deg"))
+    elif "class" in spec:
+        raise ValueError("unknown table set class %s" % spec["class"])
+    else:
+        ts = demap.table_set(spec.get("name", spec["modulation"]), spec["modulation"], 0, n, spec.get("style", "sequential"))
     probe_sigma = channel.sigma_for(ts, spec.get("esn0_db", 10.0))
     ts.shift = spec.get("shift", demap.choose_shift(ts, probe_sigma))
     return ts
@@ -132,14 +139,22 @@ class Case:
                 # frames of an unserved table set are sent all the same
                 cell_bits = bitdi.interleave(ts, code.n, code.k, codeword, served=False)
                 sigma = channel.sigma_for(ts, spec.get("esn0_db", 10.0))
-                # "random" draws a weight for every cell from 64 to 255
+                # "random" draws a weight for every cell from 64 to 255, a
+                # list is repeated over the cells as they are sent
                 csi = spec.get("csi", 255)
                 if csi == "random":
                     weights = rng.integers(64, 256, len(cell_bits))
                     csi = 160
+                elif isinstance(csi, list):
+                    weights = np.resize(np.array(csi, dtype=np.int64), len(cell_bits))
+                    csi = max(1, max(csi))
                 else:
                     weights = csi
                 i, q, weights = channel.transmit(ts, cell_bits, sigma, rng, weights)
+                if spec.get("erase"):
+                    # erased cells as sent: zero I, Q and weight
+                    erased = np.array(spec["erase"], dtype=np.int64) % len(i)
+                    i[erased] = q[erased] = weights[erased] = 0
                 if lane == frame.LANE_SAT:
                     noise_scale = stream_spec.get("noise_scale", 0x100)
                 else:

@@ -121,7 +121,7 @@ def test_unserved_table_sets():
     ts = demap.table_set("t", "16qam", 0, 64800)
     ts.bits = 5
     _refused(ts, 64800, 32400)
-    ts.cls = 2
+    ts.cls = 3
     ts.bits = 4
     _refused(ts, 64800, 32400)
     # sequential parity reordering needs BITS <= Q <= 135

@@ -135,9 +135,52 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | `tables` | table set to `modulation` (qpsk, 8psk, 16apsk, 32apsk, 16qam ... 4096qam), `style` (sequential, s2, t2), `length` (normal, short), `esn0_db` (sets the output shift) or `shift`, and `name` |
 | `modcods` | MODCOD to `[code slot, table set]` |
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
-| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight or `random`), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented), `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) and, for memory frames only, `cell_count` (the descriptor's cell count, with the cells repeated or cut to it) and `code_slot` (the code slot the descriptor names, which may be one the case never loads) |
+| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight, `random`, or a list of weights repeated over the cells as sent), `erase` (indices of cells as sent, negative from the end, whose I, Q and weight are sent as 0), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented), `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) and, for memory frames only, `cell_count` (the descriptor's cell count, with the cells repeated or cut to it) and `code_slot` (the code slot the descriptor names, which may be one the case never loads) |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
 | `random_frames` | optional: `count` frames appended to `frames`, each with a stream drawn from `streams` and a mode (`code`, `tables`, `modcod`, `esn0_db`) drawn from `modes`, with up to `esn0_spread_db` added to its Es/N0, from its own `seed` (module `randomcase`) |
+
+## Rotated table sets
+
+A table set entry with `"class": "rotated"` is rotated square QAM (CLASS 2).
+Its keys are:
+
+| key | meaning |
+| --- | --- |
+| `class` | `rotated` |
+| `modulation` | `qpsk`, `16qam`, `64qam` or `256qam`, which gives BITS 2, 4, 6 or 8 |
+| `bits` | BITS itself, in place of `modulation` (any 1 to 15, so that a refused size can be asked for) |
+| `basis` | optional `[U1, U2, V1, V2]`, signed 12-bit, written to words 4 and 5 as given |
+| `angle_deg` | optional rotation angle when there is no `basis` (default the DVB-T2 angle: 29.0, 16.8, 8.6 and atan(1/16) degrees for BITS 2, 4, 6 and 8) |
+| `style`, `length`, `esn0_db` or `shift`, `name` | as for the other table sets |
+
+From an angle t the basis is `U1 = V2 = round(A cos t)`, `U2 = -round(A sin t)`
+and `V1 = round(A sin t)`, with `A` the class-1 step of the size
+(`1536 // (2**h - 1)`), lowered one at a time until
+`(2**h - 1)(|U1| + |U2|)` and `(2**h - 1)(|V1| + |V2|)` are at most 2047. QPSK
+at 29 degrees comes out at `A = 1506`; the other sizes keep their step. Word 1
+and POINTS are 0. The shift and the noise scale follow the class: the weight
+is inside the metric, so the shift is about 8 larger than for class 0.
+
+A frame asks for a rotated frame by naming such a table set. On a memory
+stream the frame is rotated: the model pairs the cells as the memory lane does
+(cell `c` is demapped from I and weight of cell `c`, Q and weight of cell
+`c + 1`, the last cell from Q and weight of cell 0). Every frame of a rotated
+table set, on either lane, is sent with the transmit-side Q delay, so
+`cells_<n>.txt` holds the cells as the testbench sends them: cell `i` carries
+the I component of point `i` and the Q component of point `i - 1`, modulo the
+cell count, with the noise and weight of cell `i`. A satellite frame of a
+rotated table set is admitted when its BITS divides N and ends with ERROR 1
+(TABLE). So does a memory frame with BITS other than 2, 4, 6 or 8 or a basis
+past the bound, while a wrong `cell_count` gives CELL_COUNT first.
+
+Weights apply to cells as sent. A cell's weight is its I weight for its own
+point and its Q weight for the point before it, so a list in `csi` sets the
+I and Q weights of every point at once: point `c` takes `csi[c]` for I and
+`csi[c + 1]` for Q (indices modulo the list's length and the cell count).
+With `erase`, for example `[0]` or `[-1]`, one component of a point at the
+start or the end of the frame carries nothing, so that point's LLRs come from
+its other component alone and a wrong pairing there changes them. `noise_setting` takes the largest
+weight of a list as the nominal weight.
 
 ## Assumed starting state
 
