@@ -151,6 +151,9 @@ class Case:
                 else:
                     weights = csi
                 i, q, weights = channel.transmit(ts, cell_bits, sigma, rng, weights)
+                for index, weight in spec.get("csi_at", []):
+                    # one cell's weight as sent, negative from the end
+                    weights[index % len(weights)] = weight
                 if spec.get("erase"):
                     # erased cells as sent: zero I, Q and weight
                     erased = np.array(spec["erase"], dtype=np.int64) % len(i)

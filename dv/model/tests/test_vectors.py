@@ -1,6 +1,8 @@
 import os
 
-from mgzmodel import replay, vectors
+import numpy as np
+
+from mgzmodel import bitdi, channel, codes, demap, frame, replay, vectors
 
 CASE = {
     "seed": 3,
@@ -149,3 +151,58 @@ def test_satellite_table_set_unloaded(tmp_path):
     vectors.generate(case, str(tmp_path), "tables")
     drops = [line.split() for line in open(tmp_path / "drops.txt") if not line.startswith("#")]
     assert drops == [["0", "1", "0", "20", "0", "3", str(vectors.DROP_UNMAPPED)]]
+
+
+ROTATED_CASE = {
+    "seed": 9,
+    "codes": {"0": "short_1_2"},
+    "tables": {
+        "0": {"class": "rotated", "modulation": "16qam", "style": "t2", "length": "short", "esn0_db": 60.0},
+        "1": {"class": "rotated", "bits": 8, "basis": [136, 0, 0, -136], "style": "t2", "length": "short", "esn0_db": 30.0},
+        "2": {"class": "rotated", "bits": 8, "basis": [136, 0, 0, -137], "style": "t2", "length": "short", "esn0_db": 30.0},
+    },
+    "modcods": {"3": [0, 0]},
+    "streams": {"0": {"source": "memory"}, "1": {"source": "satellite"}},
+    "frames": [
+        {"stream": 0, "code": 0, "tables": 0, "esn0_db": 60.0, "csi": [255, 9, 120], "csi_at": [[0, 0], [-1, 200]]},
+        {"stream": 0, "code": 0, "tables": 0, "esn0_db": 60.0, "bypass": True, "erase": [0, -1]},
+        {"stream": 0, "code": 0, "tables": 1, "esn0_db": 30.0},
+        {"stream": 0, "code": 0, "tables": 2, "esn0_db": 30.0},
+        {"stream": 0, "code": 0, "tables": 2, "esn0_db": 30.0, "cell_count": 2024},
+        {"stream": 1, "code": 0, "tables": 0, "modcod": 3, "esn0_db": 60.0},
+    ],
+}
+
+
+def test_rotated_frames(tmp_path):
+    vectors.generate(ROTATED_CASE, str(tmp_path), "rotated")
+    tables = words_of(tmp_path / "tables_0.txt")
+    assert tables[0] & 3 == 2 and (tables[0] >> 4) & 0xF == 4
+    assert tables[4] == 490 | ((-148 & 0xFFF) << 12) and tables[5] == 148 | (490 << 12)
+    records = [words_of(tmp_path / ("expect_%d.txt" % n)) for n in range(6)]
+    # clean frames converge, the bound takes 15 * 136 and refuses
+    # 15 * 137 on the Q axis, a wrong count wins over the bound and a
+    # satellite frame ends with TABLE
+    assert [(r[1] >> 16) & 0xF for r in records] == [0, 0, 0, 1, 3, 1]
+    assert (records[0][1] >> 8) & 3 == 0 and (records[2][1] >> 8) & 3 == 0
+    summary = [line for line in open(tmp_path / "summary.txt") if not line.startswith("#")]
+    assert summary[0].endswith("payload errors 0\n") and summary[2].endswith("payload errors 0\n")
+    # cells as sent: the weight list, its overrides and the erased cells
+    first = channel.unpack_cells(words_of(tmp_path / "cells_0.txt"))
+    assert first[2][:4].tolist() == [0, 9, 120, 255] and first[2][-1] == 200
+    second = channel.unpack_cells(words_of(tmp_path / "cells_1.txt"))
+    assert all(values[0] == 0 and values[-1] == 0 for values in second)
+    # the channel LLRs come from the cells paired as the memory lane pairs them
+    code = codes.get_code("short_1_2")
+    ts = vectors.make_tables(ROTATED_CASE["tables"]["0"])
+    i, q, csi = second
+    listed = [line.split() for line in open(tmp_path / "frames.txt") if not line.startswith("#")]
+    noise_scale = int(listed[1][6])
+    cell_llr = demap.demap(ts, i, np.roll(q, -1), csi, noise_scale, np.roll(csi, -1))
+    llr = [int(v, 16) for v in open(tmp_path / "llr_1.txt") if not v.startswith("#")]
+    assert (np.array(llr) == (bitdi.deinterleave(ts, code.n, code.k, cell_llr).astype(np.int64) & 0xFF)).all()
+    # the first point keeps its bits through Q alone, the last but one
+    # through I alone, and the last one has lost both components
+    assert cell_llr[0].all() and cell_llr[-2].all() and not cell_llr[-1].any()
+    hard = (bitdi.deinterleave(ts, code.n, code.k, cell_llr) < 0).astype(np.uint8)
+    assert records[1][2] == code.n and records[1][4:] == frame.payload_words(hard)

@@ -135,7 +135,7 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | `tables` | table set to `modulation` (qpsk, 8psk, 16apsk, 32apsk, 16qam ... 4096qam), `style` (sequential, s2, t2), `length` (normal, short), `esn0_db` (sets the output shift) or `shift`, and `name` |
 | `modcods` | MODCOD to `[code slot, table set]` |
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
-| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight, `random`, or a list of weights repeated over the cells as sent), `erase` (indices of cells as sent, negative from the end, whose I, Q and weight are sent as 0), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented), `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) and, for memory frames only, `cell_count` (the descriptor's cell count, with the cells repeated or cut to it) and `code_slot` (the code slot the descriptor names, which may be one the case never loads) |
+| `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight, `random`, or a list of weights repeated over the cells as sent), `csi_at` (pairs `[index, weight]` that set single cells' weights as sent, negative indices from the end), `erase` (indices of cells as sent, negative from the end, whose I, Q and weight are sent as 0), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented), `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) and, for memory frames only, `cell_count` (the descriptor's cell count, with the cells repeated or cut to it) and `code_slot` (the code slot the descriptor names, which may be one the case never loads) |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
 | `random_frames` | optional: `count` frames appended to `frames`, each with a stream drawn from `streams` and a mode (`code`, `tables`, `modcod`, `esn0_db`) drawn from `modes`, with up to `esn0_spread_db` added to its Es/N0, from its own `seed` (module `randomcase`) |
 
@@ -177,7 +177,9 @@ Weights apply to cells as sent. A cell's weight is its I weight for its own
 point and its Q weight for the point before it, so a list in `csi` sets the
 I and Q weights of every point at once: point `c` takes `csi[c]` for I and
 `csi[c + 1]` for Q (indices modulo the list's length and the cell count).
-With `erase`, for example `[0]` or `[-1]`, one component of a point at the
+`csi_at` then sets single cells, for example `[[0, 255], [-1, 1]]` gives
+the last point a Q weight of 255 and an I weight of 1. With `erase`, for
+example `[0]` or `[-1]`, one component of a point at the
 start or the end of the frame carries nothing, so that point's LLRs come from
 its other component alone and a wrong pairing there changes them. `noise_setting` takes the largest
 weight of a list as the nominal weight.
