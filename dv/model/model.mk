@@ -5,7 +5,7 @@ MODEL_BUILD := $(abspath $(BUILD))/model
 MODEL_CASES := $(wildcard dv/tests/cases/*.json)
 PYTEST := $(PYTHON) -m pytest -p no:cacheprovider
 
-.PHONY: model-test model-slow model-vectors model-codes accuracy
+.PHONY: model-test model-slow model-vectors model-codes accuracy model-rotation-fer
 
 model-test:
 	cd $(MODEL_DIR) && $(PYTEST) -q -m "not slow" tests
@@ -39,3 +39,10 @@ model-codes:
 accuracy:
 	@mkdir -p $(MODEL_BUILD)
 	cd $(MODEL_DIR) && $(PYTHON) -m mgzmodel.accuracy --frames 500 --out $(MODEL_BUILD)/accuracy.txt
+
+ROTATION_FRAMES ?= 400
+ROTATION_JOBS ?= 2
+
+model-rotation-fer:
+	@mkdir -p $(MODEL_BUILD)
+	cd $(MODEL_DIR) && $(PYTHON) -m mgzmodel.rotation --frames $(ROTATION_FRAMES) --jobs $(ROTATION_JOBS) --out $(MODEL_BUILD)/rotation_fer.txt

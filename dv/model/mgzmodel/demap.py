@@ -53,6 +53,35 @@ class TableSet:
         return w
 
 
+def _signed12(value):
+    value &= 0xFFF
+    return value - 0x1000 if value & 0x800 else value
+
+
+def from_words(words, name="words"):
+    """A table set read back from its 64 words, as the engine decodes them."""
+    cls = words[0] & 3
+    count = (words[0] >> 8) & 0x3F
+    columns = (words[2] >> 8) & 0x1F
+    ts = TableSet(
+        name,
+        cls,
+        (words[0] >> 4) & 0xF,
+        points=[(_signed12(w), _signed12(w >> 12), (w >> 24) & 0x1F) for w in words[8 : 8 + min(count, 32)]],
+        step=words[1] & 0xFFF,
+        shift=(words[0] >> 16) & 0x3F,
+        mode=words[2] & 3,
+        parity_reorder=bool((words[2] >> 4) & 1),
+        columns=columns,
+        rows=words[3] & 0xFFFF,
+        twist=[w & 0xFFFF for w in words[40 : 40 + min(columns, 24)]],
+        demux=[(w >> 16) & 0x1F for w in words[40 : 40 + min(columns, 24)]],
+    )
+    if cls == CLASS_ROTATED:
+        ts.basis = (_signed12(words[4]), _signed12(words[4] >> 12), _signed12(words[5]), _signed12(words[5] >> 12))
+    return ts
+
+
 def _gray(n):
     return n ^ (n >> 1)
 

@@ -259,3 +259,14 @@ def test_transmitter_delays_q(rng):
     sent_i, sent_q, weights = channel.transmit(ts, cell_bits, 0.0, rng, 77)
     assert np.array_equal(sent_i, i) and np.array_equal(sent_q, np.roll(q, 1))
     assert (weights == 77).all()
+
+
+def test_words_read_back():
+    for ts in (
+        demap.rotated_table_set("r", 8, 33, 64800, "t2", basis=(-2048, 2047, 5, -7)),
+        demap.table_set("s", "16apsk", 12, 16200, "s2"),
+        demap.table_set("q", "64qam", 9, 64800, "t2"),
+    ):
+        back = demap.from_words(ts.words())
+        assert back.words() == ts.words()
+        assert (back.cls, back.bits, back.shift, back.basis) == (ts.cls, ts.bits, ts.shift, ts.basis)
