@@ -148,7 +148,7 @@ Its keys are:
 | --- | --- |
 | `class` | `rotated` |
 | `modulation` | `qpsk`, `16qam`, `64qam` or `256qam`, which gives BITS 2, 4, 6 or 8 |
-| `bits` | BITS itself, in place of `modulation` (any 1 to 15, so that a refused size can be asked for) |
+| `bits` | BITS itself, in place of `modulation`, any value from 1 to 15 that divides N, so that a refused size such as 10 can be asked for |
 | `basis` | optional `[U1, U2, V1, V2]`, signed 12-bit, written to words 4 and 5 as given |
 | `angle_deg` | optional rotation angle when there is no `basis` (default the DVB-T2 angle: 29.0, 16.8, 8.6 and atan(1/16) degrees for BITS 2, 4, 6 and 8) |
 | `style`, `length`, `esn0_db` or `shift`, `name` | as for the other table sets |
@@ -173,16 +173,17 @@ rotated table set is admitted when its BITS divides N and ends with ERROR 1
 (TABLE). So does a memory frame with BITS other than 2, 4, 6 or 8 or a basis
 past the bound, while a wrong `cell_count` gives CELL_COUNT first.
 
-Weights apply to cells as sent. A cell's weight is its I weight for its own
-point and its Q weight for the point before it, so a list in `csi` sets the
-I and Q weights of every point at once: point `c` takes `csi[c]` for I and
-`csi[c + 1]` for Q (indices modulo the list's length and the cell count).
-`csi_at` then sets single cells, for example `[[0, 255], [-1, 1]]` gives
-the last point a Q weight of 255 and an I weight of 1. With `erase`, for
-example `[0]` or `[-1]`, one component of a point at the
-start or the end of the frame carries nothing, so that point's LLRs come from
-its other component alone and a wrong pairing there changes them. `noise_setting` takes the largest
-weight of a list as the nominal weight.
+Weights apply to cells as sent. A cell's weight is the I weight of its own
+point and the Q weight of the point before it, so a list in `csi` sets the I
+and Q weights of every point at once: point `c` takes the list's entry for
+cell `c` as its I weight and the entry for cell `c + 1` (cell 0 for the last
+point) as its Q weight. `csi_at` then sets single cells, so that
+`[[0, 255], [-1, 1]]` gives the last point a Q weight of 255 and an I weight
+of 1. With `erase`, for example `[0]` or `[-1]`, one component of a point at
+the start or the end of the frame carries nothing, so that point's LLRs come
+from its other component alone and a wrong pairing there changes them. The
+noise scale of a memory frame with a weight list is set for the list's
+largest weight.
 
 ## Assumed starting state
 
