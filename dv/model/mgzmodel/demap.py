@@ -462,8 +462,8 @@ def energy(ts):
 
 def metric_gain(ts):
     """Raw metric per unit of max-log LLR times 2 sigma^2, per class. Class
-    2 has the weight inside its metric, so csi / 256 of its gain is left to
-    the noise scale."""
+    2 counts as 256, because its raw metric carries the weight that the
+    other classes apply as csi / 256 after it."""
     if ts.cls == CLASS_ROTATED:
         return 256.0
     return 1.0 if ts.cls == CLASS_SEARCH else 1.0 / (4.0 * ts.step)

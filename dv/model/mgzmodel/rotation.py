@@ -18,7 +18,7 @@ CAP = 50
 UNIT_WEIGHT = 64
 # (share of cells erased, Es/N0 in dB) of each point, around the frame
 # error cliffs of a light and a heavy erasure share
-POINTS = tuple((0.15, esn0) for esn0 in (8.75, 9.0, 9.25, 9.5, 9.75)) + tuple((0.45, esn0) for esn0 in (17.0, 17.5, 18.0, 19.0, 20.0))
+POINTS = tuple((0.15, esn0) for esn0 in (9.0, 9.25, 9.5, 9.75, 10.0)) + tuple((0.45, esn0) for esn0 in (17.0, 17.5, 18.0, 19.0, 20.0))
 CHUNK = 50
 
 
@@ -109,7 +109,7 @@ def main(argv):
     ]
     for (share, esn0), errors in zip(points, results):
         cells = ["%.3f (%d)" % (count / args.frames, count) for count in errors]
-        lines.append("| %.0f%% | %.1f | " % (100 * share, esn0) + " | ".join(cells) + " |")
+        lines.append("| %.0f%% | %.2f | " % (100 * share, esn0) + " | ".join(cells) + " |")
     lines += ["", "frame error rate (frame errors); %.0f s on %d jobs" % (time.time() - start, args.jobs)]
     print("\n".join(lines))
     if args.out:

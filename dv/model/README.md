@@ -51,3 +51,57 @@ benches use are `demap.demap(ts, i, q, csi, noise_scale, csi_q)` on cells as
 the demapper takes them, `demap.rotated_raw_metrics(ts, i, q, w_i, w_q)`,
 `frame.pair_rotated(i, q, csi)` for the memory lane's pairing and
 `channel.delay_q(i, q)` for the transmit side.
+
+## Rotated 16-QAM on a fading channel
+
+`make model-rotation-fer` gives the frame error rate of 16-QAM on the team's
+short rate-1/2 code through the bit-exact demapper, bit deinterleaver (DVB-T2
+style) and decoder (cap 50), for square QAM (class 1), class 2 at zero
+rotation and class 2 at the DVB-T2 angle of 16.8 degrees. The three see the
+same data, fades, erasures and noise. A frame error is a decoded LDPC codeword
+with any wrong bit (BCH is not applied). The run takes 400 frames a point
+(`ROTATION_FRAMES`) on two processes (`ROTATION_JOBS`) and took 16 minutes on
+a shared machine.
+
+The channel stands for an ideally interleaved OFDM channel with perfect
+channel knowledge. Every cell as sent is multiplied by its own Rayleigh
+amplitude, of unit mean power and independent from cell to cell, and takes
+Gaussian noise at the given Es/N0 (mean received cell energy over the noise).
+The receiver divides the cell by its amplitude, rounds and clips it to 12
+bits, and sends 64 times the squared amplitude, at most 255, as the cell's
+weight. A share of the cells, drawn independently, is erased (I, Q and weight
+0). Rotated frames are sent with the Q delay and paired as the memory lane
+pairs them, so the two components of a rotated point fade and are erased
+independently, while both components of a class-1 point share one cell. The
+model has no delay or Doppler profile, no correlation between neighbouring
+cells, no channel estimation error, phase noise or impulsive noise, and not
+the DVB-T2 cell, time and frequency interleavers. The weights are exact apart
+from their 8-bit rounding.
+
+| erased | Es/N0 (dB) | class 1 | class 2 at 0 degrees | class 2 at 16.8 degrees |
+| --- | --- | --- | --- | --- |
+| 15% | 9.00 | 0.710 (284) | 0.512 (205) | 1.000 (400) |
+| 15% | 9.25 | 0.203 (81) | 0.100 (40) | 0.980 (392) |
+| 15% | 9.50 | 0.018 (7) | 0.005 (2) | 0.657 (263) |
+| 15% | 9.75 | 0.000 (0) | 0.000 (0) | 0.158 (63) |
+| 15% | 10.00 | 0.000 (0) | 0.003 (1) | 0.005 (2) |
+| 45% | 17.00 | 0.833 (333) | 0.805 (322) | 0.172 (69) |
+| 45% | 17.50 | 0.593 (237) | 0.550 (220) | 0.013 (5) |
+| 45% | 18.00 | 0.292 (117) | 0.263 (105) | 0.000 (0) |
+| 45% | 19.00 | 0.040 (16) | 0.040 (16) | 0.000 (0) |
+| 45% | 20.00 | 0.000 (0) | 0.003 (1) | 0.000 (0) |
+
+Each entry is the frame error rate with the frame errors in parentheses.
+Interpolated in log FER between neighbouring points, a 10% frame error rate
+is reached at these Es/N0:
+
+| erased | class 1 | class 2 at 0 degrees | class 2 at 16.8 degrees |
+| --- | --- | --- | --- |
+| 15% | 9.32 dB | 9.25 dB | 9.78 dB |
+| 45% | 18.54 dB | 18.51 dB | 17.10 dB |
+
+With 45% of the cells erased the rotation gains about 1.4 dB, because a
+rotated point whose one component is erased keeps its bits in the other. With
+15% erased it costs about 0.5 dB at this low code rate, where the code itself
+restores the erased bits of square QAM. Class 2 at zero rotation, with its
+exact max-log metric, is level with class 1 or slightly ahead.
