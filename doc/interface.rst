@@ -356,7 +356,7 @@ offset  name             access  reset   fields
 0x014   ERR_ENABLE       RW      0       same bits, enables ``irq_error``
 0x018   REFUSED_WRITES   RO      0       count of refused register writes
 0x01C   VERSION          RO      --      [7:0] PATCH, [15:8] MINOR, [23:16] MAJOR of
-                                         the release (0x00010000 for release 1.0)
+                                         the release (0x00010100 for release 1.1)
 0x020   CODE_COMMIT      WO      --      [4:0] code slot whose banks swap
 0x024   TABLE_COMMIT     WO      --      [4:0] table set whose banks swap
 0x028   CODE_ACTIVE      RO      0       bit s: active bank of code slot s

@@ -23,7 +23,7 @@
 #define MGZ_RB_DATA                 0x00044u
 
 #define MGZ_ID_VALUE                0x4D475A01u
-#define MGZ_VERSION_VALUE           0x00010000u
+#define MGZ_VERSION_VALUE           0x00010100u
 
 #define MGZ_BUILD_LANES_SHIFT       0u
 #define MGZ_BUILD_LANES_MASK        0x0000FFFFu

@@ -24,7 +24,7 @@ package tb_pkg;
   localparam int unsigned REG_RB_DATA = 'h044;
 
   localparam logic [31:0] ID_VALUE = 32'h4D47_5A01;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // error cause bits
   localparam int unsigned ERRB_REFUSED_WRITE = 0;

@@ -84,7 +84,7 @@ package mgz_pkg;
     logic [VERSION_FIELD_W-1:0] patch;
   } mgz_version_t;
 
-  localparam mgz_version_t RELEASE_VERSION = '{major: 8'd1, minor: 8'd0, patch: 8'd0};
+  localparam mgz_version_t RELEASE_VERSION = '{major: 8'd1, minor: 8'd1, patch: 8'd0};
 
   // memory side
   localparam int unsigned AXI_ADDR_W = 40;

@@ -25,7 +25,7 @@ module tb_regs
   localparam logic [19:0] A_SAT_GAP = 20'h00030;
   localparam logic [19:0] A_RB_SELECT = 20'h00040;
   localparam logic [19:0] A_RB_DATA = 20'h00044;
-  localparam logic [31:0] VERSION_1_0 = 32'h0001_0000;
+  localparam logic [31:0] VERSION_1_1 = 32'h0001_0100;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam logic [1:0] DECERR = 2'b11;
@@ -413,7 +413,7 @@ module tb_regs
     read_expect(A_ERR_CAUSE, 0);
     read_expect(A_ERR_ENABLE, 0);
     read_expect(A_REFUSED, 0);
-    read_expect(A_VERSION, VERSION_1_0);
+    read_expect(A_VERSION, VERSION_1_1);
     read_expect(A_CODE_ACTIVE, 0);
     read_expect(A_TABLE_ACTIVE, 0);
     read_expect(A_SAT_GAP, 0);
@@ -483,9 +483,9 @@ module tb_regs
     write_ok(A_ID, 32'h1234_5678);
     read_expect(A_ID, 32'h4D47_5A01);
     write_ok(A_VERSION, 32'hFFFF_FFFF);
-    read_expect(A_VERSION, VERSION_1_0);
+    read_expect(A_VERSION, VERSION_1_1);
     write_ok(A_VERSION, 32'h0);
-    read_expect(A_VERSION, VERSION_1_0);
+    read_expect(A_VERSION, VERSION_1_1);
     write_ok(A_REFUSED, 32'h55);
     read_expect(A_REFUSED, 0);
     write_ok(A_CTRL, 0);
