@@ -39,7 +39,20 @@ module mgz_cellin_chk
 
     input logic           cellin_demap_valid,
     input mgz_cell_beat_t cellin_demap_beat,
-    input logic           demap_cellin_ready
+    input logic           demap_cellin_ready,
+
+    input logic           mem_lane_take,
+    input mgz_beat_e      mem_lane_kind,
+    input logic           mem_lane_last,
+    input logic           mem_tbl_move,
+    input logic           mem_pair_flush,
+    input logic           mem_pair_push,
+    input logic           mem_fifo_push,
+    input mgz_cell_beat_t mem_fifo_push_beat,
+    input logic           mem_rotated,
+    input logic           mem_hold_valid,
+    input logic           mem_hold_last,
+    input logic           sat_hold_valid
 );
 
   localparam int unsigned BOUNDARY_BEATS = 256;
@@ -193,6 +206,82 @@ module mgz_cellin_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     beat_fire && (cellin_demap_beat.kind == BEAT_ABORT));
 
+  // q weight outside rotated frames, with the class read from the beats
+  logic [1:0] port_rotated_q;
+  mgz_cell_t beat_cell;
+
+  assign beat_cell = mgz_cell_t'(cellin_demap_beat.payload);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_rotated_q <= '0;
+    end else if (beat_fire && (cellin_demap_beat.kind == BEAT_TBL) && (beat_word.addr == '0)) begin
+      port_rotated_q[lane] <= (cellin_demap_beat.lane == LANE_MEM) && (beat_word.data[1:0] == 2'd2);
+    end
+  end
+
+  csi_q_equals_csi_unrotated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_fire && (cellin_demap_beat.kind == BEAT_CELL) && !port_rotated_q[lane]
+        |-> beat_cell.csi_q == beat_cell.csi);
+
+  // memory lane q pairing: cells taken from the lane against cells pushed
+  // towards the demapper, counted from the lane's own beats
+  logic [1:0] pair_backlog_q;
+  logic lane_cell_in;
+  logic lane_cell_out;
+  logic [1:0] pair_backlog_next;
+
+  assign lane_cell_in = mem_lane_take && (mem_lane_kind == BEAT_CELL);
+  assign lane_cell_out = mem_fifo_push && (mem_fifo_push_beat.kind == BEAT_CELL);
+  assign pair_backlog_next = pair_backlog_q + 2'(lane_cell_in) - 2'(lane_cell_out);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_backlog_q <= '0;
+    end else if (mem_lane_take && (mem_lane_kind != BEAT_CELL)) begin
+      pair_backlog_q <= '0;
+    end else begin
+      pair_backlog_q <= pair_backlog_next;
+    end
+  end
+
+  pair_one_cell_held_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pair_backlog_q <= 2'(mem_rotated) && pair_backlog_q == 2'(mem_hold_valid));
+
+  pair_cells_out_equal_cells_in :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane_cell_out && mem_fifo_push_beat.last |-> pair_backlog_next == '0);
+
+  pair_header_with_no_cell_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_lane_take && (mem_lane_kind == BEAT_HDR) |-> !mem_hold_valid && (pair_backlog_q == '0));
+
+  pair_hold_ends_with_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_pair_flush || (mem_lane_take && (mem_lane_kind == BEAT_ABORT)) |=> !mem_hold_valid);
+
+  pair_last_cell_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_lane_take && (mem_lane_kind == BEAT_CELL) && mem_lane_last && mem_rotated
+        |=> mem_hold_last && !mem_lane_take);
+
+  pair_fifo_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {mem_tbl_move, mem_pair_flush, mem_pair_push}
+  ));
+
+  sat_lane_never_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !sat_hold_valid);
+
+  cover_pair_flush_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_hold_last && !mem_pair_flush);
+
+  cover_abort_with_cell_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    mem_lane_take && (mem_lane_kind == BEAT_ABORT) && mem_hold_valid);
+
 endmodule
 
 bind mgz_cellin mgz_cellin_chk u_mgz_cellin_chk (
@@ -229,5 +318,17 @@ bind mgz_cellin mgz_cellin_chk u_mgz_cellin_chk (
     .cellin_regs_bank_admit     (cellin_regs_bank_admit),
     .cellin_demap_valid         (cellin_demap_valid),
     .cellin_demap_beat          (cellin_demap_beat),
-    .demap_cellin_ready         (demap_cellin_ready)
+    .demap_cellin_ready         (demap_cellin_ready),
+    .mem_lane_take              (u_mem_out.lane_take),
+    .mem_lane_kind              (mem_push_kind),
+    .mem_lane_last              (mem_push_last),
+    .mem_tbl_move               (u_mem_out.tbl_move),
+    .mem_pair_flush             (u_mem_out.pair_flush),
+    .mem_pair_push              (u_mem_out.pair_push),
+    .mem_fifo_push              (u_mem_out.fifo_push),
+    .mem_fifo_push_beat         (u_mem_out.fifo_push_beat),
+    .mem_rotated                (u_mem_out.rotated_q),
+    .mem_hold_valid             (u_mem_out.hold_valid_q),
+    .mem_hold_last              (u_mem_out.hold_last_q),
+    .sat_hold_valid             (u_sat_out.hold_valid_q)
 );

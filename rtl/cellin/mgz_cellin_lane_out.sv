@@ -69,6 +69,24 @@ module mgz_cellin_lane_out
   logic [PREFETCH_W-1:0] prefetch_tail_q;
   logic [PREFETCH_W:0] prefetch_count_q;
 
+  // q pairing of rotated frames
+  logic lane_take;
+  logic fifo_room;
+  // a lane's cell has no q weight yet, it is formed here
+  // verilator lint_off UNUSEDSIGNAL
+  mgz_cell_t lane_cell;
+  // verilator lint_on UNUSEDSIGNAL
+  logic pair_cell;
+  logic pair_flush;
+  logic pair_push;
+  logic rotated_q;
+  logic hold_valid_q;
+  logic hold_last_q;
+  logic signed [IQ_W-1:0] hold_i_q;
+  logic [CSI_W-1:0] hold_csi_q;
+  logic signed [IQ_W-1:0] first_q_q;
+  logic [CSI_W-1:0] first_csi_q;
+
   always_comb begin
     tbl_in_flight = '0;
     for (int stage = 0; stage < TBL_RD_LATENCY; stage++) begin
@@ -147,9 +165,53 @@ module mgz_cellin_lane_out
 
   // push selection; the lane may push up to and including the header of a
   // frame whose table is being read, then the table owns the fifo
-  assign out_lane_push_ready = !(tbl_active_q && tbl_hdr_sent_q)
-      && (fifo_count_q != (FIFO_W + 1)'(FIFO_DEPTH));
-  assign fifo_push = tbl_move || (lane_out_push && out_lane_push_ready);
+  assign fifo_room = (fifo_count_q != (FIFO_W + 1)'(FIFO_DEPTH));
+  assign out_lane_push_ready = !(tbl_active_q && tbl_hdr_sent_q) && fifo_room && !hold_last_q;
+  assign lane_take = lane_out_push && out_lane_push_ready;
+  assign lane_cell = mgz_cell_t'(lane_out_payload);
+
+  // A rotated frame's cell i leaves with the q half of received cell i + 1,
+  // so each cell is held until the next arrives. The last one leaves from the
+  // hold register in the following cycle, with the frame's first q half, while
+  // the lane is held off; the next header then follows it at once.
+  assign pair_cell = lane_take && (lane_out_kind == BEAT_CELL) && rotated_q;
+  assign pair_flush = hold_last_q && fifo_room;
+  assign pair_push = lane_take && !(pair_cell && !hold_valid_q);
+  assign fifo_push = tbl_move || pair_flush || pair_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotated_q    <= 1'b0;
+      hold_valid_q <= 1'b0;
+      hold_last_q  <= 1'b0;
+    end else begin
+      if (tbl_move && (tbl_move_word_q == '0)) begin
+        rotated_q <= (LANE == LANE_MEM) && (tbl_word.data[1:0] == 2'd2);
+      end
+      if (pair_flush) begin
+        hold_valid_q <= 1'b0;
+        hold_last_q  <= 1'b0;
+      end else if (pair_cell) begin
+        hold_valid_q <= 1'b1;
+        hold_last_q  <= lane_out_last;
+      end else if (lane_take && (lane_out_kind != BEAT_CELL)) begin
+        rotated_q    <= 1'b0;
+        hold_valid_q <= 1'b0;
+        hold_last_q  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_cell) begin
+      hold_i_q   <= lane_cell.i;
+      hold_csi_q <= lane_cell.csi;
+    end
+    if (pair_cell && !hold_valid_q) begin
+      first_q_q   <= lane_cell.q;
+      first_csi_q <= lane_cell.csi;
+    end
+  end
 
   always_comb begin
     fifo_push_beat.lane = LANE;
@@ -157,6 +219,24 @@ module mgz_cellin_lane_out
       fifo_push_beat.kind    = BEAT_TBL;
       fifo_push_beat.last    = 1'b0;
       fifo_push_beat.payload = tbl_word;
+    end else if (pair_flush) begin
+      fifo_push_beat.kind = BEAT_CELL;
+      fifo_push_beat.last = 1'b1;
+      fifo_push_beat.payload = mgz_cell_t'{
+          csi_q: first_csi_q,
+          csi: hold_csi_q,
+          q: first_q_q,
+          i: hold_i_q
+      };
+    end else if (lane_out_kind == BEAT_CELL) begin
+      fifo_push_beat.kind = BEAT_CELL;
+      fifo_push_beat.last = lane_out_last && !rotated_q;
+      fifo_push_beat.payload = mgz_cell_t'{
+          csi_q: lane_cell.csi,
+          csi: rotated_q ? hold_csi_q : lane_cell.csi,
+          q: lane_cell.q,
+          i: rotated_q ? hold_i_q : lane_cell.i
+      };
     end else begin
       fifo_push_beat.kind    = lane_out_kind;
       fifo_push_beat.last    = lane_out_last;
@@ -168,7 +248,7 @@ module mgz_cellin_lane_out
   assign out_demap_valid = (fifo_count_q != '0);
   assign out_demap_beat = fifo_q[fifo_head_q];
   assign fifo_pop = out_demap_valid && demap_out_ready;
-  assign out_lane_empty = (fifo_count_q == '0) && !tbl_active_q;
+  assign out_lane_empty = (fifo_count_q == '0) && !tbl_active_q && !hold_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -446,6 +446,19 @@ module tb_cellin #(
     s_axis_tvalid <= 1'b0;
   endtask
 
+  // a cell as the demapper must see it: [11:0] I and [31:24] its weight from
+  // the received cell, [23:12] Q and [39:32] its weight from the received cell
+  // after it in a rotated memory frame (the first for the last), else from
+  // the same cell
+  function automatic logic [BEAT_PAYLOAD_W-1:0] expected_cell(logic [31:0] cells[$], int position,
+                                                              bit rotated);
+    logic [31:0] own;
+    logic [31:0] partner;
+    own = cells[position];
+    partner = rotated ? cells[(position+1)%cells.size()] : own;
+    return {partner[31:24], own[31:24], partner[23:12], own[11:0]};
+  endfunction
+
   // expected beat streams
   task automatic expect_frame(mgz_lane_e lane, int stream, int subslot, bit is_short, int k_groups,
                               int noise, int set, int bank, logic [31:0] cells[$], bit aborted,
@@ -454,6 +467,8 @@ module tb_cellin #(
     mgz_frame_hdr_t hdr;
     mgz_tbl_word_t word;
     int seen;
+    bit rotated;
+    rotated = (lane == LANE_MEM) && (tables[bank][set][0][1:0] == 2'd2);
     if (beats[lane].size() == 0) begin
       error($sformatf("lane %0d: no header", lane));
       return;
@@ -508,9 +523,16 @@ module tb_cellin #(
       void'(beat_cycles[lane].pop_front());
       if (seen >= cells.size()) begin
         error($sformatf("lane %0d: cell %0d beyond the %0d sent", lane, seen, cells.size()));
-      end else if (beat.payload[31:0] != cells[seen] || beat.payload[39:32] != '0) begin
+      end else if (beat.payload != expected_cell(cells, seen, rotated)) begin
         error($sformatf(
-              "lane %0d: cell %0d is %h, expected %h", lane, seen, beat.payload, cells[seen]));
+              "lane %0d: cell %0d is %h, expected %h",
+              lane,
+              seen,
+              beat.payload,
+              expected_cell(
+                  cells, seen, rotated
+              )
+              ));
       end
       if (beat.last != (!aborted && seen == cells.size() - 1)) begin
         error($sformatf("lane %0d: cell %0d last flag %0d", lane, seen, beat.last));

@@ -3,6 +3,13 @@ localparam logic [AXI_ADDR_W-1:0] RING_BASE = 40'h10_0000_0000;
 localparam logic [AXI_ADDR_W-1:0] CELL_BASE = 40'h20_0000_0000;
 localparam int unsigned RING_SIZE = 8;
 localparam int unsigned SET_BITS[8] = '{12, 8, 2, 7, 12, 10, 6, 12};
+// table sets 16 to 23 are rotated (CLASS 2) with the BITS of sets 0 to 7, and
+// set 24 is rotated with BITS 4
+localparam int unsigned ROTATED_FIRST = 16;
+localparam int unsigned ROTATED_LAST = 23;
+localparam int unsigned ROTATED_BITS4_SET = 24;
+localparam int unsigned SAT_ROTATED_MODCOD = 44;
+localparam int unsigned SAT_ROTATED_BITS7_MODCOD = 45;
 
 // stream roles; the small build has one satellite and one memory stream,
 // so every role of a kind falls on it
@@ -49,6 +56,16 @@ task automatic configure();
   modcod_map[41] = '{valid: 1'b1, table_set: TSET_W'(0), code_slot: CODE_W'(20)};
   modcod_map[42] = '{valid: 1'b1, table_set: TSET_W'(3), code_slot: CODE_W'(0)};
   modcod_map[43] = '{valid: 1'b1, table_set: TSET_W'(0), code_slot: CODE_W'(1)};
+  modcod_map[SAT_ROTATED_MODCOD] = '{
+      valid: 1'b1,
+      table_set: TSET_W'(ROTATED_BITS4_SET),
+      code_slot: CODE_W'(0)
+  };
+  modcod_map[SAT_ROTATED_BITS7_MODCOD] = '{
+      valid: 1'b1,
+      table_set: TSET_W'(ROTATED_FIRST + 3),
+      code_slot: CODE_W'(0)
+  };
   for (int slot = 0; slot < CODE_SLOTS; slot++) begin
     code_active[slot] = 1'b0;
     load_code(slot, 0, slot < 8, (slot % 2) == 0, 20 + slot);
@@ -58,6 +75,10 @@ task automatic configure();
     table_active[set] = 1'b0;
     load_table(set, 0, SET_BITS[set%8]);
     load_table(set, 1, SET_BITS[(set+4)%8]);
+  end
+  for (int bank = 0; bank < 2; bank++) begin
+    for (int set = ROTATED_FIRST; set <= ROTATED_LAST; set++) tables[bank][set][0][1:0] = 2'd2;
+    tables[bank][ROTATED_BITS4_SET][0] = 32'h0000_0442;
   end
 endtask
 
@@ -184,6 +205,32 @@ task automatic check_mem_frame(mem_frame_t frame, bit aborted = 0, int abort_err
   end
   next_index[frame.stream]++;
 endtask
+
+// overwrites one cell of a frame already placed in memory
+task automatic set_cell(inout mem_frame_t frame, input int position, input logic [31:0] value);
+  logic [AXI_ADDR_W-5:0] key;
+  key = frame.addr[AXI_ADDR_W-1:4] + (AXI_ADDR_W - 4)'(position / 4);
+  memory[key][(position%4)*32+:32] = value;
+  frame.data[position] = value;
+endtask
+
+// extreme and zero weights and components at both ends of a frame, each
+// unlike its neighbours, so that a cell paired with the wrong one shows
+task automatic mark_ends(inout mem_frame_t frame);
+  int last;
+  last = frame.cells - 1;
+  set_cell(frame, 0, {8'hFF, 12'h801, 12'h7FF});
+  set_cell(frame, 1, {8'h00, 12'h7FE, 12'h800});
+  set_cell(frame, last - 1, {8'h5A, 12'h000, 12'hA5A});
+  set_cell(frame, last, {8'h01, 12'hFFF, 12'h001});
+endtask
+
+function automatic int memory_cells_seen();
+  int count;
+  count = 0;
+  foreach (beats[0][index]) if (beats[0][index].kind == BEAT_CELL) count++;
+  return count;
+endfunction
 
 task automatic check_bursts();
   foreach (ar_log[index]) begin
@@ -893,6 +940,238 @@ task automatic test_core_reset();
   end_test();
 endtask
 
+task automatic test_rot_pairing();
+  mem_frame_t frames[4];
+  begin_test("rot_mem_pairing_first_and_last");
+  // rotated frames of three sizes and an unrotated one of the same BITS
+  frames[0] = make_mem_frame(0, ROTATED_FIRST + 1, 16'h0B01);
+  frames[1] = make_mem_frame(0, 1, 16'h0B02);
+  frames[2] = make_mem_frame(1, ROTATED_FIRST + 6, 16'h0B03);
+  frames[3] = make_mem_frame(2, ROTATED_FIRST + 2, 16'h0B04);
+  foreach (frames[index]) begin
+    put_descriptor(mem_stream(0), frames[index]);
+    mark_ends(frames[index]);
+  end
+  wait_idle();
+  foreach (frames[index]) check_mem_frame(frames[index]);
+  end_test();
+endtask
+
+task automatic test_rot_backpressure();
+  mem_frame_t frames[3];
+  begin_test("rot_mem_pairing_with_backpressure");
+  // the demapper and memory stall at random, so the last cell of a frame
+  // often finds the lane's output queue full
+  demap_ready_percent = 55;
+  rvalid_percent = 75;
+  arready_percent = 70;
+  frames[0] = make_mem_frame(0, ROTATED_FIRST + 1, 16'h0C01);
+  frames[1] = make_mem_frame(2, ROTATED_FIRST + 6, 16'h0C02);
+  frames[2] = make_mem_frame(0, 6, 16'h0C03);
+  foreach (frames[index]) begin
+    put_descriptor(mem_stream(1), frames[index]);
+    mark_ends(frames[index]);
+  end
+  wait_idle();
+  demap_ready_percent = 100;
+  rvalid_percent = 100;
+  arready_percent = 100;
+  foreach (frames[index]) check_mem_frame(frames[index]);
+  end_test();
+endtask
+
+task automatic test_rot_back_to_back();
+  localparam int unsigned FRAMES = 6;
+  mem_frame_t frames[FRAMES];
+  int sets[FRAMES] = '{1, ROTATED_FIRST + 1, 6, ROTATED_FIRST + 6, ROTATED_FIRST + 1, 1};
+  bit rotated[FRAMES];
+  int frame;
+  int between;
+  int cells;
+  bit in_frame;
+  bit started;
+  longint unsigned first_cycle;
+  begin_test("rot_mem_back_to_back_timing");
+  // a rotated frame's cells leave one cycle late, so exactly one empty cycle
+  // sits between its last table word and its first cell; every other beat
+  // follows the one before it at once, the next header included
+  latency_min = 30;
+  latency_max = 30;
+  stream_cfg[mem_stream(2)].pause = 1'b1;
+  for (int index = 0; index < FRAMES; index++) begin
+    frames[index] = make_mem_frame(0, sets[index], 16'h0D00 + index);
+    put_descriptor(mem_stream(2), frames[index]);
+    mark_ends(frames[index]);
+    rotated[index] = (sets[index] >= ROTATED_FIRST);
+  end
+  stream_cfg[mem_stream(2)].pause = 1'b0;
+  wait_idle();
+  frame = 0;
+  between = 0;
+  cells = 0;
+  in_frame = 1'b0;
+  started = 1'b0;
+  first_cycle = 0;
+  foreach (beats[0][index]) begin
+    int gap;
+    int expected_gap;
+    gap = (index > 0) ? int'(beat_cycles[0][index] - beat_cycles[0][index-1]) - 1 : 0;
+    expected_gap = 0;
+    if (beats[0][index].kind == BEAT_CELL && !in_frame && frame < FRAMES && rotated[frame]) begin
+      expected_gap = 1;
+    end
+    if (started && gap != expected_gap) begin
+      error($sformatf(
+            "%0d idle cycles before beat %0d (kind %0d) of frame %0d, expected %0d",
+            gap,
+            index,
+            beats[0][index].kind,
+            frame,
+            expected_gap
+            ));
+    end
+    if (beats[0][index].kind == BEAT_CELL) begin
+      if (!in_frame) begin
+        if (between != int'(1 + TABLE_WORDS)) begin
+          error($sformatf(
+                "%0d beats before frame %0d, expected %0d", between, frame, 1 + TABLE_WORDS));
+        end
+        in_frame = 1'b1;
+        started = 1'b1;
+        cells = 0;
+        first_cycle = beat_cycles[0][index];
+      end
+      cells++;
+      if (beats[0][index].last) begin
+        if (frame < FRAMES && (cells != frames[frame].cells
+            || beat_cycles[0][index] - first_cycle != longint'(cells - 1))) begin
+          error($sformatf(
+                "frame %0d: %0d cells in %0d cycles, expected %0d",
+                frame,
+                cells,
+                beat_cycles[0][index] - first_cycle + 1,
+                frames[frame].cells
+                ));
+        end
+        in_frame = 1'b0;
+        between  = 0;
+        frame++;
+      end
+    end else if (!in_frame) begin
+      between++;
+    end
+  end
+  if (frame != FRAMES) error($sformatf("%0d frames seen, expected %0d", frame, FRAMES));
+  foreach (frames[index]) check_mem_frame(frames[index]);
+  latency_min = 4;
+  latency_max = 40;
+  end_test();
+endtask
+
+task automatic test_rot_read_error();
+  mem_frame_t frames[3];
+  int before_abort;
+  begin_test("rot_mem_read_error_then_good_frame");
+  // the error ends the rotated frame while a cell is held; the held cell and
+  // the saved first Q must not reach the next frames
+  frames[0] = make_mem_frame(0, ROTATED_FIRST + 1, 16'h0E01);
+  frames[1] = make_mem_frame(0, ROTATED_FIRST + 6, 16'h0E02);
+  frames[2] = make_mem_frame(0, 1, 16'h0E03);
+  foreach (frames[index]) begin
+    put_descriptor(mem_stream(3), frames[index]);
+    mark_ends(frames[index]);
+  end
+  error_beats[frames[0].addr[AXI_ADDR_W-1:4]+100] = 1'b1;
+  wait_idle();
+  error_beats.delete();
+  before_abort = 0;
+  foreach (beats[0][index]) begin
+    if (beats[0][index].kind == BEAT_ABORT) break;
+    if (beats[0][index].kind == BEAT_CELL) before_abort++;
+  end
+  // cells from the failed beat on are never sent, and the last received
+  // one is still held when the abort comes
+  if (before_abort >= 400) begin
+    error($sformatf("%0d cells before the abort, the error was at cell 400", before_abort));
+  end
+  check_mem_frame(frames[0], 1, ERR_CELL_READ, -1);
+  check_mem_frame(frames[1]);
+  check_mem_frame(frames[2]);
+  if (err_counts[4] != 1) error($sformatf("%0d cell read error pulses", err_counts[4]));
+  end_test();
+endtask
+
+task automatic test_rot_count_error();
+  mem_frame_t frames[2];
+  begin_test("rot_mem_count_error_then_good_frame");
+  frames[0] = make_mem_frame(0, ROTATED_FIRST + 1, 16'h0F01);
+  frames[1] = make_mem_frame(0, ROTATED_FIRST + 1, 16'h0F02);
+  put_descriptor(mem_stream(0), frames[0], 100);
+  put_descriptor(mem_stream(0), frames[1]);
+  mark_ends(frames[1]);
+  wait_idle();
+  frames[0].data.delete();
+  check_mem_frame(frames[0], 1, ERR_CELL_COUNT, 0);
+  check_mem_frame(frames[1]);
+  end_test();
+endtask
+
+task automatic test_rot_core_reset();
+  mem_frame_t frames[2];
+  mem_frame_t after;
+  begin_test("rot_mem_core_reset_mid_frame");
+  frames[0] = make_mem_frame(0, ROTATED_FIRST + 2, 16'h1001);
+  frames[1] = make_mem_frame(0, ROTATED_FIRST + 1, 16'h1002);
+  put_descriptor(mem_stream(1), frames[0]);
+  put_descriptor(mem_stream(1), frames[1]);
+  demap_ready_percent = 80;
+  while (memory_cells_seen() < 300) @(posedge clk);
+  if (!dut.u_mem_out.hold_valid_q) error("no cell held when the reset came");
+  rst_n_raw = 1'b0;
+  cycles(3);
+  if (m_axi_arvalid || m_axi_rready || demap_valid || alloc_valid)
+    error("ports active in core reset");
+  configure();
+  clear_logs();
+  cycles(5);
+  rst_n_raw = 1'b1;
+  demap_ready_percent = 100;
+  after = make_mem_frame(0, ROTATED_FIRST + 1, 16'h1003);
+  put_descriptor(mem_stream(1), after);
+  mark_ends(after);
+  wait_idle();
+  check_mem_frame(after);
+  end_test();
+endtask
+
+task automatic test_rot_satellite();
+  mem_frame_t frame;
+  logic [31:0] dropped[$];
+  logic [31:0] sent[$];
+  begin_test("rot_sat_frame_passes_unpaired");
+  // a satellite frame mapped to a rotated table set is admitted when its BITS
+  // passes the admission check and streams its cells unpaired, while a
+  // rotated memory frame pairs beside it; with BITS 7 it is dropped
+  sat_frame_cells(sat_stream(2), SAT_ROTATED_BITS7_MODCOD, 30, dropped);
+  frame = make_mem_frame(0, ROTATED_FIRST + 1, 16'h1101);
+  stream_cfg[mem_stream(2)].pause = 1'b1;
+  put_descriptor(mem_stream(2), frame);
+  mark_ends(frame);
+  fork
+    sat_frame_cells(sat_stream(2), SAT_ROTATED_MODCOD, N_SHORT / 4, sent);
+    begin
+      cycles(200);
+      stream_cfg[mem_stream(2)].pause = 1'b0;
+    end
+  join
+  wait_idle();
+  expect_event(EVT_DROP, sat_stream(2), DROP_UNMAPPED);
+  next_index[sat_stream(2)]++;
+  check_sat_frame(sat_stream(2), SAT_ROTATED_MODCOD, sent);
+  check_mem_frame(frame);
+  end_test();
+endtask
+
 initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   trace = $test$plusargs("trace");
@@ -937,6 +1216,13 @@ initial begin
   test_both_lanes();
   test_mem_pause_flush();
   test_core_reset();
+  test_rot_pairing();
+  test_rot_backpressure();
+  test_rot_back_to_back();
+  test_rot_read_error();
+  test_rot_count_error();
+  test_rot_core_reset();
+  test_rot_satellite();
 
   $display("%0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "cell input tests failed");
