@@ -28,7 +28,11 @@ module mgz_bitdi_chk
     input logic [1:0] out_count_1,
     input logic [1:0] slot_overrun,
     input logic [1:0] plan_parity,
-    input logic [1:0] plan_parity_decoded
+    input logic [1:0] plan_parity_decoded,
+    input logic close_valid,
+    input mgz_lane_e close_lane,
+    input logic [1:0] close_class,
+    input mgz_chunk_e close_kind
 );
 
   // per-lane parity write register against the plan it was decoded from
@@ -118,6 +122,11 @@ module mgz_bitdi_chk
   assert property (@(posedge clk) disable iff (!rst_n) slot_overrun == '0)
   else $error("column-row chunk completed over a full slot");
 
+  // rotated table sets serve memory frames only
+  assert property (@(posedge clk) disable iff (!rst_n)
+    close_valid && close_lane == LANE_SAT && close_class == 2'd2 |-> close_kind != CHUNK_END_OK)
+  else $error("satellite frame of a rotated table set closed without an error");
+
 endmodule
 
 bind mgz_bitdi mgz_bitdi_chk #(
@@ -168,5 +177,9 @@ bind mgz_bitdi mgz_bitdi_chk #(
     .plan_parity_decoded({
       plan_valid_s1 && plan_s1.par_write && plan_s1.lane == mgz_pkg::mgz_lane_e'(1),
       plan_valid_s1 && plan_s1.par_write && plan_s1.lane == mgz_pkg::mgz_lane_e'(0)
-    })
+    }),
+    .close_valid(advance_s0 && closes_s0),
+    .close_lane(lane_s0),
+    .close_class(lane_cfg_s0.mod_class),
+    .close_kind(close_entry.kind)
 );
