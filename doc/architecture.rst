@@ -101,6 +101,38 @@ until the output unit selects the frame, when the hard decisions are read a
 second time and corrected on the way out. A slot is freed after the last write
 response of its record.
 
+Cell input
+----------
+
+Each lane of the cell input ends in an output stage (``mgz_cellin_lane_out``)
+with a queue of four beats towards the demapper. The stage reads the frame's
+64 table words from the register block up to eight words ahead of the header,
+so that they follow the header without a gap, and takes the lane's header,
+cell and abort beats around them. Every cell beat leaves with a second weight
+for Q (``csi_q``), which is a copy of ``csi`` except in rotated frames.
+
+Rotated frames
+~~~~~~~~~~~~~~
+
+The memory lane's output stage undoes the Q delay of a CLASS 2 frame
+(:doc:`datapath`). It reads the class from table word 0 as that word goes to
+the queue. In a rotated frame it keeps each received cell in a hold register
+until the next cell arrives, and then sends the held cell's I and weight with
+the new cell's Q and weight. The first cell's Q and weight are also saved.
+When the cell with the last flag arrives, the held cell is sent paired with
+it and the last cell takes its place. In the next cycle the last cell leaves
+with the saved Q and weight and the last flag, while the lane is held off.
+A rotated frame therefore still takes one beat a cell, one cycle later than
+an unrotated one, and the next header follows its last cell at once.
+
+A header, an abort with any error code and the core reset clear the hold
+register, the saved Q and the class. Only their valid flags have a reset, the
+held data has none. A frame that ends with CELL_COUNT or CODE_INVALID at
+admission has no cells and holds nothing. The satellite lane's output stage
+does not pair. A satellite frame with a CLASS 2 table set passes with its cells
+unpaired and is ended with TABLE by the bit deinterleaver, which serves the
+class for memory frames only.
+
 Bit deinterleaver
 -----------------
 
