@@ -172,8 +172,8 @@ module mgz_cellin_lane_out
 
   // A rotated frame's cell i leaves with the q half of received cell i + 1,
   // so each cell is held until the next arrives. The last one leaves from the
-  // hold register in the following cycle, with the frame's first q half, while
-  // the lane is held off; the next header then follows it at once.
+  // hold register in the following cycle with the frame's first q half, and
+  // the lane is held off for that cycle, so the next header follows at once.
   assign pair_cell = lane_take && (lane_out_kind == BEAT_CELL) && rotated_q;
   assign pair_flush = hold_last_q && fifo_room;
   assign pair_push = lane_take && !(pair_cell && !hold_valid_q);
