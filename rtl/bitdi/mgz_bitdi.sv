@@ -241,6 +241,10 @@ module mgz_bitdi
     return sum <= limit;
   endfunction
 
+  logic basis_word_ok_s0;
+
+  assign basis_word_ok_s0 = basis_in_reach(table_word_s0.data[2*IQ_W-1:0], bits_s0);
+
   // the table set must give a class and width that divide the frame into whole
   // cells, and sequential strided parity must fit one tile with no group taking
   // two llrs of the same cell; column-row parity is checked by its own unit
@@ -392,11 +396,10 @@ module mgz_bitdi
       cfg_next.bits = table_word_s0.data[7:4];
     end
     if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ROT_I)) begin
-      cfg_next.basis_ok = basis_in_reach(table_word_s0.data[2*IQ_W-1:0], lane_cfg_s0.bits);
+      cfg_next.basis_ok = basis_word_ok_s0;
     end
     if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ROT_Q)) begin
-      cfg_next.basis_ok = lane_cfg_s0.basis_ok &&
-          basis_in_reach(table_word_s0.data[2*IQ_W-1:0], lane_cfg_s0.bits);
+      cfg_next.basis_ok = lane_cfg_s0.basis_ok && basis_word_ok_s0;
     end
     if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ILV)) begin
       cfg_next.mode = table_word_s0.data[1:0];
