@@ -48,7 +48,7 @@ module mgz_bitdi
     logic is_short;
     logic [1:0] mod_class;
     logic [BPC_W-1:0] bits;
-    logic basis_ok;
+    logic rotated_ok;
     logic [1:0] mode;
     logic reorder;
     logic [GROUP_W-1:0] parity_groups;
@@ -221,29 +221,34 @@ module mgz_bitdi
   assign column_row_s0 = lane_cfg_s0.mode == MODE_COLUMN_ROW;
   assign strided_s0 = !column_row_s0 && lane_cfg_s0.reorder && in_parity_s0;
 
-  // (2^h - 1)(|first| + |second|) <= ROT_REACH for the two signed basis values
-  // of a rotated table word, h = bits / 2
-  function automatic logic basis_in_reach(logic [2*IQ_W-1:0] pair, logic [BPC_W-1:0] bits);
+  // BITS 2, 4, 6 or 8 and (2^h - 1)(|first| + |second|) <= ROT_REACH for the
+  // two signed basis values of a rotated table word, h = bits / 2
+  function automatic logic rotated_served(logic [2*IQ_W-1:0] pair, logic [BPC_W-1:0] bits);
     logic signed [IQ_W:0] first;
     logic signed [IQ_W:0] second;
     logic [IQ_W:0] sum;
     logic [IQ_W:0] limit;
+    logic served;
     first = (IQ_W + 1)'($signed(pair[IQ_W-1:0]));
     second = (IQ_W + 1)'($signed(pair[2*IQ_W-1:IQ_W]));
     sum = (first[IQ_W] ? -first : first) + (second[IQ_W] ? -second : second);
+    served = 1'b1;
     case (bits)
       BPC_W'(2): limit = (IQ_W + 1)'(ROT_REACH);
       BPC_W'(4): limit = (IQ_W + 1)'(ROT_REACH / 3);
       BPC_W'(6): limit = (IQ_W + 1)'(ROT_REACH / 7);
       BPC_W'(8): limit = (IQ_W + 1)'(ROT_REACH / 15);
-      default:   limit = '0;
+      default: begin
+        limit  = '0;
+        served = 1'b0;
+      end
     endcase
-    return sum <= limit;
+    return served && sum <= limit;
   endfunction
 
-  logic basis_word_ok_s0;
+  logic rotated_word_ok_s0;
 
-  assign basis_word_ok_s0 = basis_in_reach(table_word_s0.data[2*IQ_W-1:0], bits_s0);
+  assign rotated_word_ok_s0 = rotated_served(table_word_s0.data[2*IQ_W-1:0], bits_s0);
 
   // the table set must give a class and width that divide the frame into whole
   // cells, and sequential strided parity must fit one tile with no group taking
@@ -254,9 +259,7 @@ module mgz_bitdi
       2'd0: table_ok_s0 = bits_s0 >= BPC_W'(2) && bits_s0 <= BPC_W'(LABEL_W);
       2'd1:
       table_ok_s0 = bits_s0 >= BPC_W'(2) && bits_s0 <= BPC_W'(MAX_BITS_PER_CELL) && !bits_s0[0];
-      2'd2:
-      table_ok_s0 = lane_s0 == LANE_MEM && bits_s0 >= BPC_W'(2) && bits_s0 <= BPC_W'(8)
-          && !bits_s0[0] && lane_cfg_s0.basis_ok;
+      2'd2: table_ok_s0 = lane_s0 == LANE_MEM && lane_cfg_s0.rotated_ok;
       default: table_ok_s0 = 1'b0;
     endcase
     if (lane_cfg_s0.mode != MODE_SEQUENTIAL && lane_cfg_s0.mode != MODE_COLUMN_ROW) begin
@@ -396,10 +399,10 @@ module mgz_bitdi
       cfg_next.bits = table_word_s0.data[7:4];
     end
     if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ROT_I)) begin
-      cfg_next.basis_ok = basis_word_ok_s0;
+      cfg_next.rotated_ok = rotated_word_ok_s0;
     end
     if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ROT_Q)) begin
-      cfg_next.basis_ok = lane_cfg_s0.basis_ok && basis_word_ok_s0;
+      cfg_next.rotated_ok = lane_cfg_s0.rotated_ok && rotated_word_ok_s0;
     end
     if (in_beat_s0.kind == LBEAT_TBL && table_word_s0.addr == TWORD_W'(TW_ILV)) begin
       cfg_next.mode = table_word_s0.data[1:0];
