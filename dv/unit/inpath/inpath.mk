@@ -67,7 +67,15 @@ INPATH_RUNS := \
   colrow_flush_start:41:+no_stall=1+expect_stall=16 \
   colrow_back_to_back:38:+no_stall=1 \
   colrow_short_behind:43:+no_stall=1 \
-  colrow_drain_abort:44:+ready=50+expect_stall=96
+  colrow_drain_abort:44:+ready=50+expect_stall=96 \
+  rot_short:45:+no_stall=1 \
+  rot_short:46:+ready=60+hold=3000+gap=10 \
+  rot_normal:47:+no_stall=1 \
+  rot_lanes:48:+no_stall=1 \
+  rot_lanes:49:+ready=55+hold=3000+gap=15 \
+  rot_table_error:50:+ready=80+hold=5000 \
+  rot_reset_mid:51:+no_stall=1 \
+  rot_reset_mid:52:+ready=60+hold=3000+gap=10
 
 # runs that fail today and are listed in the known issues; they run in
 # test-inpath only, so that the mutant runs in the simulator never count a

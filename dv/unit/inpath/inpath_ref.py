@@ -87,8 +87,49 @@ def demap_qam(ci, cq, step, bits):
     return raw
 
 
-def weigh(raw, csi, noise_scale, shift):
-    w = (csi.astype(np.int64) * noise_scale) >> 8
+def odd_levels(h):
+    return np.arange(-(2 ** h - 1), 2 ** h, 2, dtype=np.int64)
+
+
+def rotated_gray(v, h):
+    """Label bits g_n(v), n = 0 .. h-1, of odd levels v (square QAM at step 1)."""
+    level = np.asarray(v, dtype=np.int64)
+    bits = [(level < 0).astype(np.int64)]
+    for n in range(1, h):
+        level = (1 << (h - n)) - np.abs(level)
+        bits.append((level < 0).astype(np.int64))
+    return bits
+
+
+def basis_in_range(basis, bits):
+    u1, u2, v1, v2 = basis
+    reach = 2 ** (bits // 2) - 1
+    return reach * (abs(u1) + abs(u2)) <= 2047 and reach * (abs(v1) + abs(v2)) <= 2047
+
+
+def demap_rotated(ci, cq, wi, wq, basis, bits):
+    """Every point's full metric, then the minima of each label bit."""
+    u1, u2, v1, v2 = basis
+    h = bits // 2
+    a = np.repeat(odd_levels(h), 2 ** h)
+    e = np.tile(odd_levels(h), 2 ** h)
+    si = a * u1 + e * u2
+    sq = a * v1 + e * v2
+    di = ci[:, None] - si[None, :]
+    dq = cq[:, None] - sq[None, :]
+    metric = wi[:, None] * di * di + wq[:, None] * dq * dq
+    ga = rotated_gray(a, h)
+    ge = rotated_gray(e, h)
+    raw = np.zeros((len(ci), bits), dtype=np.int64)
+    for n in range(h):
+        for k, label in ((2 * n, ga[n]), (2 * n + 1, ge[n])):
+            m0 = metric[:, label == 0].min(axis=1)
+            m1 = metric[:, label == 1].min(axis=1)
+            raw[:, k] = m1 - m0
+    return raw
+
+
+def weigh(raw, w, shift):
     p = raw * w[:, None]
     mag = np.abs(p)
     if shift >= 1:
@@ -136,9 +177,11 @@ def llr_beat_word(lane, kind, last, payload):
 
 
 class Frame:
+    payload_free = False
+
     def __init__(self, rng, lane, subslot, modulation, is_short, k_groups, reorder,
                  cells=None, abort_at=None, mode=0, columns=1, twists=None, demux=None,
-                 abort_code=ERR_NONE):
+                 abort_code=ERR_NONE, stray_basis=False):
         self.lane = lane
         self.subslot = subslot
         self.is_short = is_short
@@ -194,7 +237,7 @@ class Frame:
         w = (csi * noise_scale) >> 8
         typical = np.median(np.abs(raw * w[:, None])) + 1
         shift = int(max(0, min(63, np.round(np.log2(typical / 8.0)))))
-        self.llrs = weigh(raw, csi, noise_scale, shift)
+        self.llrs = weigh(raw, (csi * noise_scale) >> 8, shift)
 
         words[0] = mod_class | (bits << 4) | (npoints << 8) | (shift << 16)
         words[1] = step
@@ -207,9 +250,13 @@ class Frame:
                 words[8 + j] = (int(pi[j]) & 0xFFF) | ((int(pq[j]) & 0xFFF) << 12) | (int(labels[j]) << 24)
         for j in range(npoints, 32):
             words[8 + j] = int(rng.integers(0, 1 << 29))
+        # a rotated basis left in the table set, which these classes ignore
+        if stray_basis:
+            words[4] = int(rng.integers(0, 1 << 24))
+            words[5] = int(rng.integers(0, 1 << 24))
         self.words = words
         self.header = hdr_payload(subslot, is_short, k_groups, noise_scale, int(rng.integers(0, 8)))
-        self.cell_payloads = (ci & 0xFFF) | ((cq & 0xFFF) << 12) | (csi << 24)
+        self.cell_payloads = (ci & 0xFFF) | ((cq & 0xFFF) << 12) | (csi << 24) | (csi << 32)
         self.table_ok = self.served()
 
     def served(self):
@@ -218,8 +265,10 @@ class Frame:
         q = groups - self.k_groups
         if self.mod_class == 0:
             ok = 2 <= bits <= 5
-        else:
+        elif self.mod_class == 1:
             ok = 2 <= bits <= 12 and bits % 2 == 0
+        else:
+            ok = self.lane == 0 and bits in (2, 4, 6, 8) and basis_in_range(self.basis, bits)
         ok = ok and self.k_groups < groups
         if self.mode == 0:
             return ok and (not self.reorder or bits <= q <= 135)
@@ -250,7 +299,8 @@ class Frame:
             payload = 0
             for k in range(self.bits):
                 payload |= (int(self.llrs[c, k]) & 0x3F) << (6 * k)
-            expect.append(llr_beat_word(self.lane, BEAT_CELL, last, payload))
+            expect.append(llr_beat_word(self.lane, BEAT_CELL, last, payload)
+                          | (int(self.payload_free) << 76))
         if self.abort_at is not None:
             out.append(beat_word(self.lane, BEAT_ABORT, 0, self.abort_code))
             expect.append(llr_beat_word(self.lane, BEAT_ABORT, 0, self.abort_code))
@@ -286,6 +336,144 @@ class Frame:
                 data |= (int(word[chunk_index * CHUNK + lane]) & 0x3F) << (6 * lane)
             out.append((self.subslot << 156) | (group << 148) | (chunk << 144) | data)
         return out
+
+
+ROTATED_BITS = {"rqpsk": 2, "rqam16": 4, "rqam64": 6, "rqam256": 8}
+
+# DVB-T2 rotation angles in degrees
+ROTATION_ANGLE = {2: 29.0, 4: 16.8, 6: 8.6, 8: np.degrees(np.arctan(1 / 16))}
+
+
+def basis_limit(bits):
+    return 2047 // (2 ** (bits // 2) - 1)
+
+
+def rotation_basis(bits, fill=1.0):
+    angle = np.radians(ROTATION_ANGLE[bits])
+    scale = fill * basis_limit(bits) / (np.cos(angle) + np.sin(angle))
+    while True:
+        c, s = int(round(scale * np.cos(angle))), int(round(scale * np.sin(angle)))
+        basis = (c, -s, s, c)
+        if basis_in_range(basis, bits):
+            return basis
+        scale -= 1
+
+
+def split_sum(rng, total):
+    first = int(rng.integers(0, total + 1))
+    signs = rng.choice([-1, 1], 2)
+    return int(signs[0] * first), int(signs[1] * (total - first))
+
+
+def limit_basis(rng, bits):
+    """A basis at the range limit on both components."""
+    limit = basis_limit(bits)
+    return split_sum(rng, limit) + split_sum(rng, limit)
+
+
+def random_basis(rng, bits):
+    limit = basis_limit(bits)
+    return (split_sum(rng, int(rng.integers(0, limit + 1)))
+            + split_sum(rng, int(rng.integers(0, limit + 1))))
+
+
+def outside_basis(rng, bits, component):
+    """One step beyond the limit on the I (0) or Q (1) component."""
+    basis = list(limit_basis(rng, bits))
+    u, v = 2 * component, 2 * component + 1
+    basis[u], basis[v] = split_sum(rng, basis_limit(bits) + 1)
+    return tuple(basis)
+
+
+class RotatedFrame(Frame):
+    """A class 2 frame; bits and basis may break the table rules on purpose."""
+
+    def __init__(self, rng, lane, subslot, modulation, is_short, k_groups, reorder, basis,
+                 bits=None, cells=None, abort_at=None, mode=0, columns=1, twists=None,
+                 demux=None, abort_code=ERR_NONE, noise_scale=None):
+        self.lane = lane
+        self.subslot = subslot
+        self.is_short = is_short
+        self.k_groups = k_groups
+        self.reorder = reorder
+        self.abort_at = abort_at
+        self.abort_code = abort_code
+        self.n = N_SHORT if is_short else N_NORMAL
+        self.k = k_groups * CIRC
+        self.bits = ROTATED_BITS[modulation] if bits is None else bits
+        self.mod_class = 2
+        self.basis = tuple(int(b) for b in basis)
+        self.mode = mode
+        self.columns = columns
+        self.twists = list(twists) if twists is not None else [0] * columns
+        self.demux = list(demux) if demux is not None else list(range(columns))
+        ncells = self.n // self.bits if cells is None else cells
+
+        # cells around random points, a share spread over the whole range
+        h = ROTATED_BITS[modulation] // 2
+        u1, u2, v1, v2 = self.basis
+        a = rng.choice(odd_levels(h), ncells)
+        e = rng.choice(odd_levels(h), ncells)
+        sigma = 0.2 * (abs(u1) + abs(u2) + abs(v1) + abs(v2)) + 1
+        ci = a * u1 + e * u2 + rng.normal(0, sigma, ncells)
+        cq = a * v1 + e * v2 + rng.normal(0, sigma, ncells)
+        spread = rng.random(ncells) < 0.15
+        ci[spread] = rng.integers(-2048, 2048, spread.sum())
+        cq[spread] = rng.integers(-2048, 2048, spread.sum())
+        ci = np.clip(np.round(ci), -2048, 2047).astype(np.int64)
+        cq = np.clip(np.round(cq), -2048, 2047).astype(np.int64)
+
+        # independent weights, each zero or full on a share of the cells
+        wi = rng.integers(0, 256, ncells)
+        wq = rng.integers(0, 256, ncells)
+        wi[rng.random(ncells) < 0.1] = 0
+        wq[rng.random(ncells) < 0.1] = 0
+        wi[rng.random(ncells) < 0.05] = 255
+        wq[rng.random(ncells) < 0.05] = 255
+
+        # range corners with full and zero weights, full weights first
+        corners = [(i, q, w, x) for w, x in ((255, 255), (0, 255), (255, 0), (0, 0))
+                   for i in (-2048, 2047) for q in (2047, -2048)]
+        for c, (i, q, w, x) in enumerate(corners[: min(len(corners), ncells)]):
+            ci[c], cq[c], wi[c], wq[c] = i, q, w, x
+
+        self.noise_scale = int(rng.integers(1, 65536)) if noise_scale is None else noise_scale
+        rule_ok = self.bits in (2, 4, 6, 8) and basis_in_range(self.basis, self.bits)
+        # a satellite lane or table set outside the class's rules leaves the
+        # llrs undefined, and the frame ends with TABLE
+        self.payload_free = not (rule_ok and lane == 0)
+        if rule_ok:
+            raw = rotated_raw(ci, cq, wi, wq, self.basis, self.bits)
+        else:
+            raw = np.zeros((ncells, self.bits), dtype=np.int64)
+        weight = np.full(ncells, self.noise_scale, dtype=np.int64)
+        # ties leave many metrics at zero, so the shift follows the others
+        magnitudes = np.abs(raw[raw != 0] * self.noise_scale)
+        typical = (np.median(magnitudes) if magnitudes.size else 0) + 1
+        shift = int(max(0, min(63, np.round(np.log2(typical / 8.0)))))
+        self.llrs = weigh(raw, weight, shift)
+
+        # POINTS and STEP are not used by the class and carry random values
+        words = [0] * 64
+        words[0] = 2 | (self.bits << 4) | (int(rng.integers(1, 33)) << 8) | (shift << 16)
+        words[1] = int(rng.integers(0, 1 << 12))
+        words[2] = mode | (int(reorder) << 4) | (columns << 8)
+        words[3] = self.n // columns
+        words[4] = (u1 & 0xFFF) | ((u2 & 0xFFF) << 12)
+        words[5] = (v1 & 0xFFF) | ((v2 & 0xFFF) << 12)
+        for j in range(32):
+            words[8 + j] = int(rng.integers(0, 1 << 29))
+        for c in range(columns):
+            words[40 + c] = int(self.twists[c]) | (int(self.demux[c]) << 16)
+        self.words = words
+        self.header = hdr_payload(subslot, is_short, k_groups, self.noise_scale,
+                                  int(rng.integers(0, 8)))
+        self.cell_payloads = (ci & 0xFFF) | ((cq & 0xFFF) << 12) | (wi << 24) | (wq << 32)
+        self.table_ok = self.served()
+
+
+def rotated_raw(ci, cq, wi, wq, basis, bits):
+    return demap_rotated(ci, cq, wi, wq, basis, bits)
 
 
 def interleave(rng, per_lane, lane_share):
@@ -465,6 +653,54 @@ def scenario(name, rng):
         f.append(Frame(rng, 0, 9, "qpsk", 1, 20, True))
         f.append(Frame(rng, 1, 6, "qam16", 0, 135, True, mode=1, columns=4, twists=[0, 0, 0, 2]))
         f.append(Frame(rng, 1, 10, "qam16", 0, 135, True, mode=1, columns=4))
+    elif name == "rot_short":
+        f.append(RotatedFrame(rng, 0, 1, "rqpsk", 1, 20, True, limit_basis(rng, 2)))
+        f.append(RotatedFrame(rng, 0, 2, "rqam16", 1, 30, False, limit_basis(rng, 4), mode=1,
+                              columns=8, twists=rng.integers(0, 2025, 8),
+                              demux=rng.permutation(8)))
+        f.append(RotatedFrame(rng, 0, 3, "rqam64", 1, 36, True, limit_basis(rng, 6)))
+        f.append(RotatedFrame(rng, 0, 4, "rqam256", 1, 40, False, limit_basis(rng, 8), mode=1,
+                              columns=8, twists=rng.integers(0, 2025, 8)))
+    elif name == "rot_normal":
+        f.append(RotatedFrame(rng, 0, 1, "rqpsk", 0, 90, True, rotation_basis(2)))
+        f.append(RotatedFrame(rng, 0, 2, "rqam16", 0, 120, False, rotation_basis(4), mode=1,
+                              columns=8, twists=rng.integers(0, 8100, 8),
+                              demux=rng.permutation(8), noise_scale=65535))
+        f.append(RotatedFrame(rng, 0, 3, "rqam64", 0, 135, True, rotation_basis(6, 0.7)))
+        f.append(RotatedFrame(rng, 0, 4, "rqam256", 0, 150, False, rotation_basis(8), mode=1,
+                              columns=16, twists=rng.integers(0, 4050, 16),
+                              demux=rng.permutation(16)))
+    elif name == "rot_lanes":
+        # rotated frames between class 0 and 1 frames, a singular basis among
+        # them, with both lanes busy
+        f.append(RotatedFrame(rng, 0, 1, "rqam64", 1, 30, False, random_basis(rng, 6), mode=1,
+                              columns=12, twists=rng.integers(0, 1350, 12),
+                              demux=rng.permutation(12)))
+        f.append(Frame(rng, 0, 2, "qam256", 1, 36, True, stray_basis=True))
+        f.append(RotatedFrame(rng, 0, 3, "rqam16", 1, 25, True, (300, 300, 300, 300)))
+        f.append(Frame(rng, 0, 4, "32apsk", 1, 40, True, stray_basis=True))
+        f.append(RotatedFrame(rng, 0, 5, "rqam256", 1, 36, True, random_basis(rng, 8)))
+        f.append(Frame(rng, 1, 6, "qam64", 1, 30, False, stray_basis=True))
+        f.append(Frame(rng, 1, 7, "16apsk", 1, 33, True, stray_basis=True))
+        f.append(Frame(rng, 1, 8, "qam256", 1, 36, True))
+        f.append(Frame(rng, 1, 9, "8psk", 1, 27, True, stray_basis=True))
+    elif name == "rot_table_error":
+        # a rotated table set on the satellite lane, BITS 3 and 10, and a
+        # basis one step outside the range on either component, each ending
+        # with TABLE; a basis at the limit is served
+        f.append(RotatedFrame(rng, 1, 1, "rqam16", 1, 30, False, limit_basis(rng, 4)))
+        f.append(Frame(rng, 1, 2, "qam16", 1, 30, False))
+        f.append(RotatedFrame(rng, 0, 3, "rqam64", 1, 30, False, outside_basis(rng, 6, 0)))
+        f.append(RotatedFrame(rng, 0, 4, "rqam16", 1, 30, False, random_basis(rng, 4), bits=3))
+        f.append(RotatedFrame(rng, 0, 5, "rqam256", 1, 36, False, limit_basis(rng, 8)))
+        f.append(RotatedFrame(rng, 0, 6, "rqam256", 1, 36, False, outside_basis(rng, 8, 1)))
+        f.append(RotatedFrame(rng, 0, 7, "rqam16", 1, 30, False, random_basis(rng, 4), bits=10))
+        f.append(RotatedFrame(rng, 0, 8, "rqpsk", 1, 20, False, (-2048, 0, 1000, 1047)))
+        f.append(RotatedFrame(rng, 0, 9, "rqam64", 1, 30, False, limit_basis(rng, 6)))
+    elif name == "rot_reset_mid":
+        f.append(RotatedFrame(rng, 0, 1, "rqam64", 1, 30, True, random_basis(rng, 6)))
+        f.append(Frame(rng, 1, 2, "qam16", 1, 30, True))
+        f.append(RotatedFrame(rng, 0, 3, "rqam256", 1, 36, True, limit_basis(rng, 8)))
     else:
         raise ValueError(name)
     return f
@@ -490,10 +726,13 @@ def gaps(name, frames):
 
 def cut_frames(name, rng):
     """Frames that a mid-traffic reset cuts, one a lane, before the frames of the scenario."""
-    if name != "reset_mid":
-        return []
-    return [Frame(rng, 0, 20, "qam64", 0, 120, True),
-            Frame(rng, 1, 21, "8psk", 0, 108, True, mode=1, columns=3, demux=[1, 2, 0])]
+    if name == "reset_mid":
+        return [Frame(rng, 0, 20, "qam64", 0, 120, True),
+                Frame(rng, 1, 21, "8psk", 0, 108, True, mode=1, columns=3, demux=[1, 2, 0])]
+    if name == "rot_reset_mid":
+        return [RotatedFrame(rng, 0, 20, "rqam16", 1, 30, True, limit_basis(rng, 4)),
+                Frame(rng, 1, 21, "qam64", 1, 30, True)]
+    return []
 
 
 def main():
@@ -527,6 +766,8 @@ def main():
         for lane in (0, 1):
             expect_llr += cut_expect[lane][: sent[lane]]
         reset_words = [len(cut_beats)] + sent
+        if args.scenario == "rot_reset_mid":
+            assert 65 < sent[0] < len(cut_lane[0]), "the reset must fall among the rotated cells"
 
     per_lane = [[], []]
     for fr in frames:
@@ -542,7 +783,8 @@ def main():
     os.makedirs(args.outdir, exist_ok=True)
     note = f"generated by inpath_ref.py, scenario {args.scenario}, seed {args.seed}"
     write_hex(os.path.join(args.outdir, "beats.hex"), merged, 11, note)
-    write_hex(os.path.join(args.outdir, "llrs.hex"), expect_llr, 19, note)
+    write_hex(os.path.join(args.outdir, "llrs.hex"), expect_llr, 20,
+              note + ", bit 76 leaves the llrs of the beat unchecked")
     write_hex(os.path.join(args.outdir, "chunks.hex"), chunks, 41, note)
     write_hex(os.path.join(args.outdir, "ends.hex"), ends + [table_errors], 8, note)
     gap_path = os.path.join(args.outdir, "gaps.hex")

@@ -5,6 +5,13 @@ module tb_inpath;
   localparam int unsigned KEY_W = SUBSLOT_W + GROUP_W + CHUNK_W;
   localparam int unsigned DATA_W = CHUNK_LANES * LLR_W;
 
+  // an expected demapper beat; a beat marked payload_free is checked for its
+  // lane, kind and last flag only
+  typedef struct packed {
+    logic payload_free;
+    mgz_llr_beat_t beat;
+  } expected_llr_t;
+
   logic clk;
   logic rst_n;
   logic cellin_demap_valid;
@@ -56,11 +63,13 @@ module tb_inpath;
   int close_hold;
   int expect_stall;
   int errors;
+  bit final_checks;
   longint cycle;
 
   mgz_cell_beat_t beats[$];
   int gap_before[int];
-  mgz_llr_beat_t expected_llrs[2][$];
+  expected_llr_t expected_llrs[2][$];
+  mgz_lane_e lane_order[$];
   logic [DATA_W-1:0] expected_chunk[logic [KEY_W-1:0]];
   int seen_chunk[logic [KEY_W-1:0]];
   int expected_end_kind[int];
@@ -86,7 +95,8 @@ module tb_inpath;
 
   task automatic fail(string message);
     errors++;
-    if (errors <= 20) begin
+    // the checks at the end always print, after any number of beat errors
+    if (errors <= 20 || final_checks) begin
       $display("ERROR cycle %0d: %s", cycle, message);
     end
   endtask
@@ -111,12 +121,12 @@ module tb_inpath;
     while ($fgets(
         line, fd
     ) > 0) begin
-      mgz_llr_beat_t beat;
+      expected_llr_t entry;
       if (line.substr(0, 1) == "//") continue;
       code = $sscanf(line, "%h", value);
       if (code != 1) continue;
-      beat = mgz_llr_beat_t'(value[$bits(mgz_llr_beat_t)-1:0]);
-      expected_llrs[beat.lane].push_back(beat);
+      entry = expected_llr_t'(value[$bits(expected_llr_t)-1:0]);
+      expected_llrs[entry.beat.lane].push_back(entry);
     end
     $fclose(fd);
     fd = $fopen({vector_dir, "/chunks.hex"}, "r");
@@ -208,6 +218,7 @@ module tb_inpath;
     foreach (expected_end_kind[subslot]) begin
       if (expected_end_kind[subslot] == 0) expected_end_kind[subslot] = -2;
     end
+    lane_order.delete();
     repeat (4) @(posedge clk);
     @(negedge clk);
     drive_limit  = beats.size();
@@ -352,23 +363,50 @@ module tb_inpath;
     end
   end
 
+  // demapper input order, kept to check that the lanes leave in it
+  always @(posedge clk) begin
+    if (rst_n && cellin_demap_valid && demap_cellin_ready) begin
+      lane_order.push_back(cellin_demap_beat.lane);
+    end
+  end
+
   // demapper output check
   always @(posedge clk) begin
     if (rst_n && demap_bitdi_valid && bitdi_demap_ready) begin
-      mgz_llr_beat_t want;
-      if (expected_llrs[demap_bitdi_beat.lane].size() == 0) begin
+      expected_llr_t want;
+      mgz_llr_beat_t got;
+      got = demap_bitdi_beat;
+      if (lane_order.size() == 0) begin
+        fail($sformatf("lane %0d demapper beat with no beat in the demapper", got.lane));
+      end else if (lane_order.pop_front() != got.lane) begin
+        fail($sformatf("lane %0d demapper beat out of the input order", got.lane));
+      end
+      if (expected_llrs[got.lane].size() == 0) begin
         fail("unexpected demapper beat");
       end else begin
-        want = expected_llrs[demap_bitdi_beat.lane].pop_front();
-        popped_llrs[demap_bitdi_beat.lane]++;
-        if (demap_bitdi_beat !== want) begin
+        want = expected_llrs[got.lane].pop_front();
+        if (want.payload_free) begin
+          if (got.lane !== want.beat.lane || got.kind !== want.beat.kind || got.last !== want.beat.last) begin
+            fail($sformatf(
+                 "lane %0d demapper beat %0d kind %0d last %0d, expected kind %0d last %0d",
+                 got.lane,
+                 popped_llrs[got.lane],
+                 got.kind,
+                 got.last,
+                 want.beat.kind,
+                 want.beat.last
+                 ));
+          end
+        end else if (got !== want.beat) begin
           fail($sformatf(
-               "lane %0d demapper beat %h, expected %h",
-               demap_bitdi_beat.lane,
-               demap_bitdi_beat,
-               want
+               "lane %0d demapper beat %0d is %h, expected %h",
+               got.lane,
+               popped_llrs[got.lane],
+               got,
+               want.beat
                ));
         end
+        popped_llrs[got.lane]++;
         llr_beats_checked++;
       end
     end
@@ -515,6 +553,7 @@ module tb_inpath;
     end
     // idle tail: the checkers stay armed with nothing to do
     repeat (2000) @(posedge clk);
+    final_checks = 1'b1;
     if (reset_beat >= 0 && !reset_done) fail("the mid-traffic reset never happened");
     if (cycle >= limit) fail("watchdog: the bench ran out of cycles");
     if (ends_open != 0) fail($sformatf("%0d frames never ended", ends_open));
