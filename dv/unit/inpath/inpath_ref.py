@@ -3,8 +3,12 @@
 
 import argparse
 import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from mgzmodel import demap as model_demap  # noqa: E402
 
 N_NORMAL = 64800
 N_SHORT = 16200
@@ -443,7 +447,7 @@ class RotatedFrame(Frame):
         # llrs undefined, and the frame ends with TABLE
         self.payload_free = not (rule_ok and lane == 0)
         if rule_ok:
-            raw = rotated_raw(ci, cq, wi, wq, self.basis, self.bits)
+            raw = demap_rotated(ci, cq, wi, wq, self.basis, self.bits)
         else:
             raw = np.zeros((ncells, self.bits), dtype=np.int64)
         weight = np.full(ncells, self.noise_scale, dtype=np.int64)
@@ -452,6 +456,9 @@ class RotatedFrame(Frame):
         typical = (np.median(magnitudes) if magnitudes.size else 0) + 1
         shift = int(max(0, min(63, np.round(np.log2(typical / 8.0)))))
         self.llrs = weigh(raw, weight, shift)
+        if rule_ok:
+            self.llrs = model_rotated(ci, cq, wi, wq, self.basis, self.bits, self.noise_scale,
+                                      shift, raw, self.llrs)
 
         # POINTS and STEP are not used by the class and carry random values
         words = [0] * 64
@@ -472,8 +479,20 @@ class RotatedFrame(Frame):
         self.table_ok = self.served()
 
 
-def rotated_raw(ci, cq, wi, wq, basis, bits):
-    return demap_rotated(ci, cq, wi, wq, basis, bits)
+def model_rotated(ci, cq, wi, wq, basis, bits, noise_scale, shift, raw, llrs):
+    """The model's class 2 llrs, after its raw metrics and llrs are found equal
+    to the enumeration here on every cell."""
+    ts = model_demap.TableSet("inpath", model_demap.CLASS_ROTATED, bits, shift=shift, basis=basis)
+    model_raw = model_demap.rotated_raw_metrics(ts, ci, cq, wi, wq)
+    model_llrs = model_demap.demap(ts, ci, cq, wi, noise_scale, csi_q=wq).astype(np.int64)
+    for name, ours, theirs in (("raw metric", raw, model_raw), ("llr", llrs, model_llrs)):
+        if not np.array_equal(ours, theirs):
+            cell, bit = np.argwhere(ours != theirs)[0]
+            raise AssertionError(
+                f"class 2 {name} of cell {cell} bit {bit}: enumeration {ours[cell, bit]}, "
+                f"model {theirs[cell, bit]} (I {ci[cell]} Q {cq[cell]} wI {wi[cell]} "
+                f"wQ {wq[cell]} basis {basis})")
+    return model_llrs
 
 
 def interleave(rng, per_lane, lane_share):
