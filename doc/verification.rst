@@ -44,6 +44,44 @@ directly rather than computed from a received word, so that the final length
 ``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
 from a separate textbook Berlekamp-Massey over galois fields.
 
+Input datapath bench
+--------------------
+
+The input-path bench (``dv/unit/inpath``) drives the demapper and the bit
+deinterleaver with cell-input beats and checks every demapper beat, chunk and
+frame end against ``inpath_ref.py``, a reference written from
+:doc:`datapath`. The demapper's output beats must also leave in the order in
+which it took their input beats, across both lanes, because it has one latency
+for every class. Each scenario of ``INPATH_RUNS`` runs with its own seed.
+Runs with ``no_stall`` hold the pool ready and fail on any cell that the
+demapper refuses while the input offers one every cycle. The plusargs of the
+other runs set how often the pool is ready, its long holds and the gaps in the
+input.
+
+Rotated frames (class 2) are driven as the memory lane hands them on after
+the Q pairing, each cell with its own I and Q weight. The reference finds
+their raw metrics by enumerating every lattice point, and the generator stops
+unless the model's raw metrics and LLRs are equal to these on every cell. It
+then writes the model's values. Cells lie near random lattice points, 15% of
+them anywhere in range, with independent random weights that are 0 in about a
+tenth of the cells and 255 in about a twentieth on either component. The first 16 cells of a frame take I
+and Q of -2048 and 2047 with weights of 0 and 255 on either component. Class 2
+table sets carry random POINTS, STEP and point words, and class 0 and 1 frames
+between rotated ones carry a random basis in words 4 and 5, all of which those
+classes ignore. The LLRs of a rotated frame that the bit deinterleaver refuses
+are not specified, so only the kind, lane and last flag of its beats are
+checked, and the frame must end with TABLE.
+
+===================  ======  ==================================================================
+scenario             seeds   case
+===================  ======  ==================================================================
+``rot_short``        45, 46  every rotated size in short frames, bases at the range limit
+``rot_normal``       47      every rotated size in normal frames at the DVB-T2 angles
+``rot_lanes``        48, 49  rotated frames among class 0 and 1 frames, both lanes busy
+``rot_table_error``  50      TABLE for a satellite frame, BITS 3 and 10, a basis one step out
+``rot_reset_mid``    51, 52  a core reset among the cells of a rotated frame
+===================  ======  ==================================================================
+
 Running
 -------
 
