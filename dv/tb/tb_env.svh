@@ -17,6 +17,8 @@ string vector_root;
 string dump_dir;
 string case_dir;
 frame_info_t frames[$];
+// table-set word 0 (MOD) of each frame
+logic [31:0] frame_mode[$];
 
 // software view of each stream's rings
 int unsigned desc_size[STREAMS];
@@ -181,6 +183,34 @@ task automatic read_cells(input int unsigned frame, output cell_queue_t cells, o
   end
 endtask
 
+// the 64 words of a table set of the case, by its number in the case
+task automatic read_table_set(input int unsigned set_number, output cell_queue_t words,
+                              output bit ok);
+  u_score.read_words($sformatf("%s/tables_%0d.txt", case_dir, set_number), words, ok);
+  if (ok && words.size() != 64) begin
+    tb_error($sformatf("table file of set %0d holds %0d words", set_number, words.size()));
+    ok = 1'b0;
+  end
+endtask
+
+// word 0 of each frame's table set, so tests and cover points know its
+// demapper class and bits a cell
+task automatic read_frame_modes(output bit ok);
+  logic [31:0] mode_word[int unsigned];
+  cell_queue_t words;
+  ok = 1'b1;
+  frame_mode.delete();
+  foreach (frames[n]) begin
+    if (!mode_word.exists(frames[n].table_set)) begin
+      read_table_set(frames[n].table_set, words, ok);
+      if (!ok) return;
+      mode_word[frames[n].table_set] = words[0];
+    end
+    frame_mode.push_back(mode_word[frames[n].table_set]);
+    u_score.set_class(frames[n].stream, frames[n].index, 32'(frame_mode[n][1:0]));
+  end
+endtask
+
 // loads the frame list and every expected record, and applies the
 // register script
 task automatic load_case(input string name, output bit ok);
@@ -198,6 +228,8 @@ task automatic load_case(input string name, output bit ok);
                           frames[n].index, ok);
     if (!ok) return;
   end
+  read_frame_modes(ok);
+  if (!ok) return;
   apply_register_script({case_dir, "/regs.txt"}, ok);
   tb_info($sformatf("case %s: %0d frames", name, frames.size()));
 endtask

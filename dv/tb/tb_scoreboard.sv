@@ -22,6 +22,10 @@ module tb_scoreboard #(
   // indices of the records taken, by stream
   int unsigned taken[STREAMS][$];
 
+  // demapper class of each expected record's table set, where the case
+  // gives it
+  int unsigned record_class[int unsigned];
+
   int dump_fd = 0;
 
   // status fields of the records taken from the output rings
@@ -53,6 +57,18 @@ module tb_scoreboard #(
 
   record_cg record_cover = new;
 
+  // records of rotated frames by outcome
+  covergroup rotated_cg with function sample (logic [3:0] error_code);
+    cp_rotated: coverpoint error_code {
+      bins decoded = {4'd0};
+      bins table_error = {4'd1};
+      bins cell_read = {4'd2};
+      bins cell_count = {4'd3};
+    }
+  endgroup
+
+  rotated_cg rotated_cover = new;
+
   function automatic int unsigned key(int unsigned stream, int unsigned index);
     return (stream << 16) | (index & 'hFFFF);
   endfunction
@@ -60,6 +76,7 @@ module tb_scoreboard #(
   function automatic void reset_expectations();
     expected.delete();
     optional.delete();
+    record_class.delete();
     foreach (expected_order[s]) expected_order[s].delete();
     foreach (optional_skipped[s]) optional_skipped[s] = 0;
     foreach (taken[s]) taken[s].delete();
@@ -152,6 +169,15 @@ module tb_scoreboard #(
     void'(expected_order[stream].pop_front());
   endfunction
 
+  function automatic void set_class(int unsigned stream, int unsigned index,
+                                    int unsigned class_code);
+    record_class[key(stream, index)] = class_code;
+  endfunction
+
+  function automatic bit is_rotated(int unsigned stream, int unsigned index);
+    return record_class.exists(key(stream, index)) && record_class[key(stream, index)] == 2;
+  endfunction
+
   function automatic void expect_record(int unsigned stream, int unsigned index);
     expected_order[stream].push_back(index & 'hFFFF);
   endfunction
@@ -220,6 +246,7 @@ module tb_scoreboard #(
     if (seen.size() >= 2) begin
       record_cover.sample(seen[0][28], seen[0][19], seen[0][27], seen[1][9:8], seen[1][14:10],
                           seen[1][19:16]);
+      if (is_rotated(stream, 32'(seen[0][15:0]))) rotated_cover.sample(seen[1][19:16]);
     end
     index = 32'(seen[0][15:0]);
     dump(stream, index, seen);
