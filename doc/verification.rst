@@ -305,10 +305,11 @@ Cover points
 ------------
 
 The test plan's cover points are counted by Verilator in the coverage run.
-The record points are bins of a covergroup in the scoreboard, sampled on the
-status words of every record taken from an output ring. The port points are
-cover properties of ``tb_cover`` on the ports of ``mgz_top``, and the pool
-points are cover properties of the pool's order checker.
+The record points are bins of covergroups in the scoreboard, sampled on the
+status words of every record taken from an output ring, ``cp_rotated`` only
+on records whose table set has CLASS 2 in the case's table files. The port
+points are cover properties of ``tb_cover`` on the ports of ``mgz_top``, and
+the pool points are cover properties of the pool's order checker.
 
 =======================  ===========================================================
 cover point              case
@@ -319,6 +320,8 @@ cover point              case
 ``cp_stop``              each stop reason: converged, cap, budget and none
 ``cp_bch``               no BCH correction, corrections, and a BCH failure
 ``cp_error``             each frame error code, none included
+``cp_rotated``           records of rotated frames (CLASS 2): decoded, TABLE,
+                         CELL_READ and CELL_COUNT
 ``c_lanes_together``     a memory read beat taken while the satellite port takes cells
 ``c_write_stall``        output writes held for 2,000 core cycles while the
                          satellite port keeps sending

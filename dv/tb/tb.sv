@@ -329,6 +329,7 @@ module tb #(
 `ifndef MGZ_GATE_LEVEL
   `include "tb_tests_perf.svh"
 `endif
+  `include "tb_tests_rotated.svh"
 
   // each test file dispatches its own tests
   task automatic run_test(input string name);
@@ -336,6 +337,7 @@ module tb #(
     run_frames_test(name, found);
     if (!found) run_modes_test(name, found);
     if (!found) run_periph_test(name, found);
+    if (!found) run_rotated_test(name, found);
     if (!found) run_gate_test(name, found);
 `ifndef MGZ_GATE_LEVEL
     if (!found) run_perf_test(name, found);
