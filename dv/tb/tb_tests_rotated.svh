@@ -357,13 +357,15 @@ task automatic test_rotated_sat();
 endtask
 
 // bases at the largest reach that the table check serves and one step
-// past it, in I or in Q, for several sizes; each record's error code
-// must also agree with the rule worked out here from the table words
+// past it, in I or in Q, for several sizes, and a size it never serves;
+// each record's error code must also agree with the rule worked out here
+// from the table words
 task automatic test_rotated_basis();
   bit ok;
   bit inside_seen[int unsigned];
   bit outside_seen[int unsigned];
   int unsigned sizes = 0;
+  bit unserved_size = 1'b0;
   int unsigned indices[$];
   logic [31:0] active;
   logic [1:0] resp;
@@ -373,6 +375,8 @@ task automatic test_rotated_basis();
     int unsigned bits = frame_bits(n);
     int side = (1 << (bits / 2)) - 1;
     int reach;
+    bit served;
+    logic [3:0] model_error;
     bit ok_basis;
     indices.push_back(frames[n].index);
     if (!frame_rotated(n) || frames[n].lane != 0) begin
@@ -382,14 +386,27 @@ task automatic test_rotated_basis();
     read_basis(frames[n].table_set, basis, ok_basis);
     if (!ok_basis) return;
     reach = basis_reach(bits, basis);
-    tb_check((reach <= int'(IQ_LIMIT)) == (frame_error(n) == 4'd0), $sformatf(
-             "frame %0d: basis %p reaches %0d, model error %0d", n, basis, reach, frame_error(n)));
+    served = bits inside {2, 4, 6, 8} && reach <= int'(IQ_LIMIT);
+    model_error = frame_error(n);
+    tb_check(served == (model_error == 0), $sformatf(
+             "frame %0d: %0d bits, basis %p reaches %0d, model error %0d",
+             n,
+             bits,
+             basis,
+             reach,
+             model_error
+             ));
+    if (!(bits inside {2, 4, 6, 8})) begin
+      unserved_size = 1'b1;
+      continue;
+    end
     if (reach <= int'(IQ_LIMIT) && reach + side > int'(IQ_LIMIT)) inside_seen[bits] = 1'b1;
     if (reach > int'(IQ_LIMIT) && reach - side <= int'(IQ_LIMIT)) outside_seen[bits] = 1'b1;
   end
   foreach (inside_seen[bits]) if (outside_seen.exists(bits)) sizes++;
   tb_check(sizes >= 2,
            "case top_rotated_basis needs bases just inside and just outside for two sizes");
+  tb_check(unserved_size, "case top_rotated_basis needs a rotated set of a size never served");
 
   // words 4 and 5 read back from each set's active bank as written
   u_axil.reg_read(REG_TABLE_ACTIVE, active, resp);
