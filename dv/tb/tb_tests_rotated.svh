@@ -158,10 +158,10 @@ task automatic test_rotated_pairing();
   u_axil.reg_check(stream_reg(0, SC_ITERATIONS), 0);
 endtask
 
-// rotated frames whose descriptor cell count is one short, four past or
-// one short of a QPSK frame end with CELL_COUNT and read no cell; a
-// rotated frame cut by a cell read error ends with CELL_READ; good rotated
-// frames follow each of them, and satellite frames run beside them
+// rotated frames whose descriptor cell count is one short of or four past
+// N / BITS end with CELL_COUNT and read no cell, a rotated frame cut by a
+// cell read error ends with CELL_READ, and a good rotated frame follows
+// each of them, with satellite frames beside them
 task automatic test_rotated_count();
   bit ok;
   bit ok_memory;
@@ -277,7 +277,8 @@ task automatic test_rotated_reset();
   // half of the first frame's cells read: the lane is in the middle of it
   wait (cell_beats >= frames[first].cells / 8);
   cell_beats_watched = 1'b0;
-  tb_check_eq(64'(records_seen[0]), 0, "records of stream 0 before the reset");
+  tb_check_eq(64'(u_mem.write_bursts), 0, "record writes before the reset");
+  tb_check(!u_sat.idle(), "no satellite frame on its way at the reset");
   dropped_before = u_mem.dropped_by_reset;
   #($urandom_range(2 * CORE_HALF_PS - 1, 1));
   tb_check(u_cover.reads_open != 0, "no memory read outstanding when the core reset starts");
