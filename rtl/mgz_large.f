@@ -36,6 +36,9 @@ common/mgz_ram_sp.sv
 common/mgz_rst_sync.sv
 common/mgz_sync.sv
 demap/mgz_demap.sv
+demap/mgz_demap_queue.sv
+demap/mgz_demap_rotated.sv
+demap/mgz_demap_scale.sv
 ldpc/mgz_ldpc.sv
 ldpc/mgz_ldpc_correct.sv
 ldpc/mgz_ldpc_cnu.sv

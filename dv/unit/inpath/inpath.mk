@@ -8,6 +8,9 @@ INPATH_RTL := \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \
+  rtl/demap/mgz_demap_queue.sv \
+  rtl/demap/mgz_demap_rotated.sv \
+  rtl/demap/mgz_demap_scale.sv \
   rtl/bitdi/mgz_bitdi_plan.sv \
   rtl/bitdi/mgz_bitdi_queue.sv \
   rtl/bitdi/mgz_bitdi_rows.sv \
