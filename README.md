@@ -52,14 +52,16 @@ pytest) and runs lint, test, elab, the mutants, the proofs, the Verilator
 frame test and coverage side by side on every core. Its steps and times are
 given in `doc/verification.rst`. `make pnr` runs outside CI.
 
-## Release 1.0
+## Release 1.1
 
-This is release 1.0, the first release. Its VERSION register (0x01C) reads
-0x00010000 (`doc/interface.rst`, `include/mgz_regs.h`). It contains every
-feature of the list below in both builds, with the results that follow.
+This is release 1.1. It is release 1.0 with the first of the requirements'
+later work added, the two-dimensional demapping of rotated constellations.
+Its VERSION register (0x01C) reads 0x00010100 (`doc/interface.rst`,
+`include/mgz_regs.h`). It contains every feature of the list below in both
+builds, with the results that follow.
 
-It does not contain the requirements' later work: two-dimensional demapping
-of rotated constellations, a hardware time and cell deinterleaver over an
+It does not contain the rest of the requirements' later work: a hardware
+time and cell deinterleaver over an
 LPDDR interface, a second 360-lane core with per-stream completion
 reordering, baseband descrambling and mode adaptation to transport-stream
 and GSE output, and iterative demapping with decoder feedback. Column-row
@@ -81,6 +83,14 @@ both builds:
 - demapping of QPSK, 8PSK, 16APSK and 32APSK by exhaustive search over loaded
   points and of square QAM from 16 to 4096 points, with channel-state and
   noise weighting and 6-bit symmetric saturation, in normal and short frames;
+- rotated QPSK, 16-QAM, 64-QAM and 256-QAM on memory frames (table-set
+  class 2): the memory lane undoes the cyclic Q delay, pairing each cell with
+  the next cell's Q component and weight and the last with the first, and the
+  demapper computes exact max-log LLRs over the whole rotated lattice, with
+  each component's weight inside the metric, from row and column minima
+  found against shared thresholds, at one cell a cycle and with the same
+  latency as every other class; a satellite frame of a rotated table set and
+  a basis whose points leave the signed 12-bit range end with a TABLE error;
 - sequential and column-row bit deinterleaving with twist, demultiplexing and
   strided parity reordering (DVB-S2 shapes), with the parity tiles in a banked
   row store of whole-word RAMs and a parity word queue for each stream, so
@@ -138,6 +148,28 @@ a top-level test in the large build.
 | the same, whole small build | 0 ps or more | -154 ps (bit deinterleaver parity staging) | `make synth` (`make synth-top-small`) |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 74.6 minutes | `.ci/run` |
+
+### Rotated 16-QAM on a fading channel
+
+`make model-rotation-fer` runs the bit-exact model (demapper, bit
+deinterleaver and decoder with a cap of 50, no BCH) on the team's short
+rate-1/2 code with 16-QAM, 400 frames a point, on a channel that fades every
+cell independently (Rayleigh amplitude known to the receiver as the cell's
+weight) and erases a share of the cells. A rotated frame is sent with the Q
+delay, so the two components of one point fade and are erased apart. The
+Es/N0 at a frame error rate of 10%, interpolated between the measured points
+(`dv/model/README.md` has the points and what the channel leaves out):
+
+| cells erased | square QAM (class 1) | class 2, no rotation | class 2, rotated by 16.8 degrees |
+| --- | --- | --- | --- |
+| 15% | 9.32 dB | 9.25 dB | 9.78 dB |
+| 45% | 18.54 dB | 18.51 dB | 17.10 dB |
+
+With 45% of the cells erased the rotation gains about 1.4 dB. With 15% it
+costs about 0.5 dB at this low code rate, where the code restores the erased
+bits of square QAM by itself.
+
+### Synthesis
 
 Synthesis of each unit at the slow corner with a 2,222 ps clock. Area is the
 cells' area, with the PDK macros' area in parentheses where the unit has
