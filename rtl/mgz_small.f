@@ -1,6 +1,7 @@
 common/mgz_pkg.sv
 common/mgz_ram_pkg.sv
 bitdi/mgz_bitdi_pkg.sv
+demap/mgz_demap_pkg.sv
 bch/mgz_bch_gf_pkg.sv
 cellin/mgz_cellin_pkg.sv
 regs/mgz_regs_pkg.sv
@@ -36,6 +37,10 @@ common/mgz_ram_sp.sv
 common/mgz_rst_sync.sv
 common/mgz_sync.sv
 demap/mgz_demap.sv
+demap/mgz_demap_minima.sv
+demap/mgz_demap_queue.sv
+demap/mgz_demap_rotated.sv
+demap/mgz_demap_scale.sv
 ldpc/mgz_ldpc.sv
 ldpc/mgz_ldpc_correct.sv
 ldpc/mgz_ldpc_cnu.sv

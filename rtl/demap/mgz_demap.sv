@@ -1,5 +1,6 @@
 module mgz_demap
   import mgz_pkg::*;
+  import mgz_demap_pkg::METRIC_W;
 (
     input logic clk,
     input logic rst_n,
@@ -16,28 +17,17 @@ module mgz_demap
   localparam int unsigned SQUARE_W = 2 * DIFF_W;
   localparam int unsigned DIST_W = 27;
   localparam int unsigned RAW_W = DIST_W + 1;
-  localparam int unsigned MAG_W = DIST_W;
   localparam int unsigned QAM_W = 18;
   localparam int unsigned QAM_LEVELS = MAX_BITS_PER_CELL / 2;
   localparam int unsigned STEP_W = 12;
   localparam int unsigned SHIFT_CFG_W = 6;
   localparam int unsigned POINT_CNT_W = 6;
   localparam int unsigned WEIGHT_W = NOISE_W;
-  localparam int unsigned WEIGHT_PARTS = 4;
-  localparam int unsigned DIGIT_W = WEIGHT_W / WEIGHT_PARTS;
-  localparam int unsigned MAG_LOW_W = 14;
-  localparam int unsigned MAG_HIGH_W = MAG_W - MAG_LOW_W;
-  localparam int unsigned PART_LOW_W = MAG_LOW_W + DIGIT_W;
-  localparam int unsigned PART_HIGH_W = MAG_HIGH_W + DIGIT_W;
-  localparam int unsigned HALF_W = WEIGHT_W / 2;
-  localparam int unsigned PAIR_W = MAG_W + HALF_W;
-  localparam int unsigned PROD_W = MAG_W + WEIGHT_W;
-  localparam int unsigned SCALED_W = PROD_W + 1;
+  localparam int unsigned ROTATED_BITS = 8;
+  localparam int unsigned ROTATED_DEPTH = 11;
   localparam int unsigned TREE_LEVELS = $clog2(MAX_POINTS);
   localparam int unsigned TREES = 2 * LABEL_W;
   localparam int unsigned NARROW_BITS = MAX_BITS_PER_CELL - LABEL_W;
-  localparam int unsigned QUEUE_DEPTH = 32;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [DIST_W-1:0] DIST_NONE = '1;
 
   // pipeline stages
@@ -45,8 +35,10 @@ module mgz_demap
   localparam int unsigned ST_DIFF = 1;
   localparam int unsigned ST_DIST = 2;
   localparam int unsigned ST_ROOT = ST_DIST + TREE_LEVELS;
-  localparam int unsigned ST_RAW = ST_ROOT + 1;
-  localparam int unsigned ST_MAG = ST_RAW + 1;
+  localparam int unsigned ST_EARLY_RAW = ST_ROOT + 1;
+  localparam int unsigned ST_RAW = ST_IN + ROTATED_DEPTH;
+  localparam int unsigned ST_DIFFERENCE = ST_RAW + 1;
+  localparam int unsigned ST_MAG = ST_DIFFERENCE + 1;
   localparam int unsigned ST_PART = ST_MAG + 1;
   localparam int unsigned ST_PAIR = ST_PART + 1;
   localparam int unsigned ST_PROD = ST_PAIR + 1;
@@ -54,14 +46,23 @@ module mgz_demap
   localparam int unsigned ST_OUT = ST_SHIFT + 1;
   localparam int unsigned STAGES = ST_OUT + 1;
 
+  // output queue: the pipeline's depth and 17 beats more, so that the input
+  // is held as many beats after an output stall whatever the depth
+  localparam int unsigned QUEUE_MARGIN = 17;
+  localparam int unsigned QUEUE_DEPTH = STAGES + QUEUE_MARGIN;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
   // table set words
   localparam int unsigned TW_MOD = 0;
   localparam int unsigned TW_QAM = 1;
+  localparam int unsigned TW_ROT_I = 4;
+  localparam int unsigned TW_ROT_Q = 5;
   localparam int unsigned TW_POINT = 8;
 
   typedef enum logic [1:0] {
-    CLASS_SEARCH = 2'd0,
-    CLASS_QAM = 2'd1
+    CLASS_SEARCH  = 2'd0,
+    CLASS_QAM     = 2'd1,
+    CLASS_ROTATED = 2'd2
   } mod_class_e;
 
   typedef struct packed {
@@ -73,6 +74,7 @@ module mgz_demap
 
   typedef struct packed {
     logic qam;
+    logic rotated;
     logic [BPC_W-1:0] bits;
     logic [SHIFT_CFG_W-1:0] shift;
   } cell_cfg_t;
@@ -189,12 +191,31 @@ module mgz_demap
     end
   end
 
+  // The class 2 lane tables are read with a copy of the cell's lane, so
+  // that their wide fan-out stays off the beat's own lane bit. The copy is
+  // loaded for cells alone, which also keeps synthesis from merging it.
+  mgz_lane_e rotated_lane_s0;
+
+  always_ff @(posedge clk) begin
+    if (accept && cellin_demap_beat.kind == BEAT_CELL) begin
+      rotated_lane_s0 <= cellin_demap_beat.lane;
+    end
+  end
+
+  // class 2 basis words and cells
+  logic basis_write_s0;
+  logic rotated_cell_s0;
+  assign basis_write_s0 = table_s0
+      && (table_word_s0.addr == TWORD_W'(TW_ROT_I) || table_word_s0.addr == TWORD_W'(TW_ROT_Q));
+  assign rotated_cell_s0 = valid_q[ST_IN] && tag_q[ST_IN].kind == BEAT_CELL
+      && lane_class_q[lane_s0] == CLASS_ROTATED;
+
   // differences, label membership, weight and qam steps
   logic signed [DIFF_W-1:0] diff_i_s1[MAX_POINTS];
   logic signed [DIFF_W-1:0] diff_q_s1[MAX_POINTS];
   logic [MAX_POINTS-1:0] member_s1[TREES];
   logic [MAX_POINTS-1:0] member_s2[TREES];
-  logic [CSI_W-1:0] csi_s1;
+  logic [CSI_W:0] csi_s1;
   logic [NOISE_W-1:0] noise_s1;
   logic [BPC_W-1:0] qam_half_s0;
   assign qam_half_s0 = {1'b0, lane_bits_q[lane_s0][BPC_W-1:1]};
@@ -214,24 +235,28 @@ module mgz_demap
         end
       end
       cfg_q[ST_DIFF].qam <= lane_class_q[lane_s0] == CLASS_QAM;
+      cfg_q[ST_DIFF].rotated <= lane_class_q[lane_s0] == CLASS_ROTATED;
       cfg_q[ST_DIFF].bits <= lane_bits_q[lane_s0];
       cfg_q[ST_DIFF].shift <= lane_shift_q[lane_s0];
-      csi_s1 <= cell_s0.csi;
+      // class 2 has its channel-state weights inside the metric, so its
+      // weight after the metric is the noise scale alone: (256 * ns) >> 8
+      csi_s1 <= (lane_class_q[lane_s0] == CLASS_ROTATED) ? (CSI_W + 1)'(1 << CSI_W)
+          : {1'b0, cell_s0.csi};
       noise_s1 <= lane_noise_q[lane_s0];
     end
   end
 
-  // channel-state weight, a stage after the lane's noise scale is read
-  logic [WEIGHT_W-1:0] weight_q[ST_DIST:ST_MAG];
+  // weight after the metric, a stage after the lane's noise scale is read
+  logic [WEIGHT_W-1:0] weight_q[ST_DIST:ST_DIFFERENCE];
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_DIFF]) begin
-      weight_q[ST_DIST] <= WEIGHT_W'(((CSI_W + NOISE_W)'(csi_s1) * (CSI_W + NOISE_W)'(noise_s1))
-          >> CSI_W);
+      weight_q[ST_DIST] <= WEIGHT_W'(((CSI_W + NOISE_W + 1)'(csi_s1)
+          * (CSI_W + NOISE_W + 1)'(noise_s1)) >> CSI_W);
     end
   end
 
-  for (genvar s = ST_DIST + 1; s <= ST_MAG; s++) begin : g_weight
+  for (genvar s = ST_DIST + 1; s <= ST_DIFFERENCE; s++) begin : g_weight
     always_ff @(posedge clk) begin
       if (valid_q[s-1]) begin
         weight_q[s] <= weight_q[s-1];
@@ -284,9 +309,9 @@ module mgz_demap
   end
 
   // qam axis metrics, one level a stage alongside the trees
-  logic signed [QAM_W-1:0] qam_step_q[ST_RAW][QAM_LEVELS];
-  logic signed [QAM_W-1:0] qam_i_q[ST_RAW][QAM_LEVELS];
-  logic signed [QAM_W-1:0] qam_q_q[ST_RAW][QAM_LEVELS];
+  logic signed [QAM_W-1:0] qam_step_q[ST_EARLY_RAW][QAM_LEVELS];
+  logic signed [QAM_W-1:0] qam_i_q[ST_EARLY_RAW][QAM_LEVELS];
+  logic signed [QAM_W-1:0] qam_q_q[ST_EARLY_RAW][QAM_LEVELS];
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_IN]) begin
@@ -299,7 +324,7 @@ module mgz_demap
     end
   end
 
-  for (genvar s = ST_DIFF + 1; s < ST_RAW; s++) begin : g_qam
+  for (genvar s = ST_DIFF + 1; s < ST_EARLY_RAW; s++) begin : g_qam
     always_ff @(posedge clk) begin
       if (valid_q[s-1]) begin
         qam_step_q[s] <= qam_step_q[s-1];
@@ -316,133 +341,112 @@ module mgz_demap
     end
   end
 
-  // raw metrics
-  logic signed [RAW_W-1:0] raw_wide_s8[LABEL_W];
-  logic signed [QAM_W-1:0] raw_narrow_s8[NARROW_BITS];
+  // raw metrics, delayed to the depth of class 2
+  logic signed [RAW_W-1:0] raw_wide_q[ST_EARLY_RAW:ST_RAW-1][LABEL_W];
+  logic signed [QAM_W-1:0] raw_narrow_q[ST_EARLY_RAW:ST_RAW-1][NARROW_BITS];
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_ROOT]) begin
       for (int k = 0; k < LABEL_W; k++) begin
         if (cfg_q[ST_ROOT].qam) begin
-          raw_wide_s8[k] <= RAW_W'(qam_axis(k, qam_i_q[ST_ROOT], qam_q_q[ST_ROOT]));
+          raw_wide_q[ST_EARLY_RAW][k] <= RAW_W'(qam_axis(k, qam_i_q[ST_ROOT], qam_q_q[ST_ROOT]));
         end else begin
-          raw_wide_s8[k] <= RAW_W'(g_level[TREE_LEVELS].min_q[2*k+1][0])
+          raw_wide_q[ST_EARLY_RAW][k] <= RAW_W'(g_level[TREE_LEVELS].min_q[2*k+1][0])
               - RAW_W'(g_level[TREE_LEVELS].min_q[2*k][0]);
         end
       end
       for (int k = LABEL_W; k < MAX_BITS_PER_CELL; k++) begin
-        raw_narrow_s8[k-LABEL_W] <= qam_axis(k, qam_i_q[ST_ROOT], qam_q_q[ST_ROOT]);
+        raw_narrow_q[ST_EARLY_RAW][k-LABEL_W] <= qam_axis(k, qam_i_q[ST_ROOT], qam_q_q[ST_ROOT]);
       end
     end
   end
 
-  // magnitude and sign
-  logic [MAG_W-1:0] mag_s9[MAX_BITS_PER_CELL];
-  logic [MAX_BITS_PER_CELL-1:0] negative_q[STAGES];
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_RAW]) begin
-      for (int k = 0; k < LABEL_W; k++) begin
-        negative_q[ST_MAG][k] <= raw_wide_s8[k][RAW_W-1];
-        mag_s9[k] <= MAG_W'(raw_wide_s8[k][RAW_W-1] ? -raw_wide_s8[k] : raw_wide_s8[k]);
-      end
-      for (int k = LABEL_W; k < MAX_BITS_PER_CELL; k++) begin
-        negative_q[ST_MAG][k] <= raw_narrow_s8[k-LABEL_W][QAM_W-1];
-        mag_s9[k] <= MAG_W'(magnitude_qam(raw_narrow_s8[k-LABEL_W]));
-      end
-    end
-  end
-
-  for (genvar s = ST_MAG + 1; s < STAGES; s++) begin : g_negative
+  for (genvar s = ST_EARLY_RAW + 1; s < ST_RAW; s++) begin : g_raw
     always_ff @(posedge clk) begin
       if (valid_q[s-1]) begin
-        negative_q[s] <= negative_q[s-1];
+        raw_wide_q[s]   <= raw_wide_q[s-1];
+        raw_narrow_q[s] <= raw_narrow_q[s-1];
       end
     end
   end
 
-  // weighting: each half of the magnitude times each digit of the weight,
-  // which keeps every carry chain short where the weight fans out to all
-  // the bits, then the parts summed in pairs of digits and in whole
-  logic [PART_LOW_W-1:0] part_low_s10[MAX_BITS_PER_CELL][WEIGHT_PARTS];
-  logic [PART_HIGH_W-1:0] part_high_s10[MAX_BITS_PER_CELL][WEIGHT_PARTS];
-  logic [PAIR_W-1:0] pair_low_s11[MAX_BITS_PER_CELL];
-  logic [PAIR_W-1:0] pair_high_s11[MAX_BITS_PER_CELL];
-  logic [PROD_W-1:0] prod_s12[MAX_BITS_PER_CELL];
+  // class 2 minima, a stage ahead of the raw stage; the valid flag is read
+  // by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rotated_valid_s10;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [METRIC_W-1:0] rotated_one_s10[ROTATED_BITS];
+  logic signed [METRIC_W-1:0] rotated_zero_s10[ROTATED_BITS];
 
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_MAG]) begin
-      for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        for (int d = 0; d < WEIGHT_PARTS; d++) begin
-          part_low_s10[k][d] <= PART_LOW_W'(mag_s9[k][MAG_LOW_W-1:0])
-              * PART_LOW_W'(weight_q[ST_MAG][DIGIT_W*d+:DIGIT_W]);
-          part_high_s10[k][d] <= PART_HIGH_W'(mag_s9[k][MAG_W-1:MAG_LOW_W])
-              * PART_HIGH_W'(weight_q[ST_MAG][DIGIT_W*d+:DIGIT_W]);
-        end
-      end
-    end
-  end
+  mgz_demap_rotated u_rotated (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .basis_write    (basis_write_s0),
+      .basis_lane     (lane_s0),
+      .basis_component(table_word_s0.addr == TWORD_W'(TW_ROT_Q)),
+      .basis_data     (table_word_s0.data[23:0]),
+      .cell_valid     (rotated_cell_s0),
+      .cell_lane      (rotated_lane_s0),
+      .cell_data      (cell_s0),
+      .cell_bits      (lane_bits_q[lane_s0]),
+      .metric_valid   (rotated_valid_s10),
+      .metric_one     (rotated_one_s10),
+      .metric_zero    (rotated_zero_s10)
+  );
 
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_PART]) begin
-      for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        pair_low_s11[k] <= pair_sum(
-            part_low_s10[k][0], part_high_s10[k][0], part_low_s10[k][1], part_high_s10[k][1]
-        );
-        pair_high_s11[k] <= pair_sum(
-            part_low_s10[k][2], part_high_s10[k][2], part_low_s10[k][3], part_high_s10[k][3]
-        );
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_PAIR]) begin
-      for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        prod_s12[k] <= PROD_W'(pair_low_s11[k]) + (PROD_W'(pair_high_s11[k]) << HALF_W);
-      end
-    end
-  end
-
-  // rounding: t = 2 * mag >> S, then r = (t + 1) >> 1, and t >= 63 saturates
-  logic [LLR_W-1:0] half_s13[MAX_BITS_PER_CELL];
-  logic [MAX_BITS_PER_CELL-1:0] saturate_s13;
-  logic [SCALED_W-1:0] scaled_s12[MAX_BITS_PER_CELL];
+  // Each bit's scaling takes a difference: class 2 gives its two minima, the
+  // others their raw metric and zero.
+  logic signed [METRIC_W-1:0] minuend_s10[ROTATED_BITS];
+  logic signed [METRIC_W-1:0] subtrahend_s10[ROTATED_BITS];
 
   always_comb begin
-    for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-      scaled_s12[k] = {prod_s12[k], 1'b0} >> cfg_q[ST_PROD].shift;
+    for (int k = 0; k < ROTATED_BITS; k++) begin
+      subtrahend_s10[k] = cfg_q[ST_RAW-1].rotated ? rotated_zero_s10[k] : '0;
+    end
+    for (int k = 0; k < LABEL_W; k++) begin
+      minuend_s10[k] = cfg_q[ST_RAW-1].rotated ? rotated_one_s10[k]
+          : METRIC_W'(raw_wide_q[ST_RAW-1][k]);
+    end
+    for (int k = LABEL_W; k < ROTATED_BITS; k++) begin
+      minuend_s10[k] = cfg_q[ST_RAW-1].rotated ? rotated_one_s10[k]
+          : METRIC_W'(raw_narrow_q[ST_RAW-1][k-LABEL_W]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_PROD]) begin
-      for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        half_s13[k] <= scaled_s12[k][LLR_W-1:0];
-        saturate_s13[k] <= (scaled_s12[k][SCALED_W-1:LLR_W] != '0) || (&scaled_s12[k][LLR_W-1:0]);
-      end
-    end
-  end
+  // weighting, rounding and saturation of each bit
+  logic [LBEAT_PAYLOAD_W-1:0] llrs_s18;
 
-  // final llrs
-  logic [LBEAT_PAYLOAD_W-1:0] llrs_s14;
-  logic [LLR_W-1:0] rounded_s13[MAX_BITS_PER_CELL];
-
-  always_comb begin
-    for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-      rounded_s13[k] = saturate_s13[k] ? LLR_W'(LLR_MAX) : LLR_W'((7'(half_s13[k]) + 7'd1) >> 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_SHIFT]) begin
-      for (int k = 0; k < MAX_BITS_PER_CELL; k++) begin
-        if (BPC_W'(k) < cfg_q[ST_SHIFT].bits) begin
-          llrs_s14[LLR_W*k+:LLR_W] <= negative_q[ST_SHIFT][k] ? -rounded_s13[k] : rounded_s13[k];
-        end else begin
-          llrs_s14[LLR_W*k+:LLR_W] <= '0;
-        end
-      end
+  for (genvar k = 0; k < MAX_BITS_PER_CELL; k++) begin : g_scale
+    if (k < ROTATED_BITS) begin : g_wide
+      mgz_demap_scale #(
+          .RAW_W(METRIC_W),
+          .MAG_W(METRIC_W - 1)
+      ) u_scale (
+          .clk           (clk),
+          .valid         (valid_q[ST_SHIFT:ST_RAW-1]),
+          .minuend_s10   (minuend_s10[k]),
+          .subtrahend_s10(subtrahend_s10[k]),
+          .weight_s12    (weight_q[ST_DIFFERENCE]),
+          .used_s12      (BPC_W'(k) < cfg_q[ST_DIFFERENCE].bits),
+          .shift_s16     (cfg_q[ST_PROD].shift),
+          .used_s17      (BPC_W'(k) < cfg_q[ST_SHIFT].bits),
+          .llr_s18       (llrs_s18[LLR_W*k+:LLR_W])
+      );
+    end else begin : g_narrow
+      mgz_demap_scale #(
+          .RAW_W(QAM_W),
+          .MAG_W(QAM_W)
+      ) u_scale (
+          .clk           (clk),
+          .valid         (valid_q[ST_SHIFT:ST_RAW-1]),
+          .minuend_s10   (raw_narrow_q[ST_RAW-1][k-LABEL_W]),
+          .subtrahend_s10('0),
+          .weight_s12    (weight_q[ST_DIFFERENCE]),
+          .used_s12      (BPC_W'(k) < cfg_q[ST_DIFFERENCE].bits),
+          .shift_s16     (cfg_q[ST_PROD].shift),
+          .used_s17      (BPC_W'(k) < cfg_q[ST_SHIFT].bits),
+          .llr_s18       (llrs_s18[LLR_W*k+:LLR_W])
+      );
     end
   end
 
@@ -456,13 +460,13 @@ module mgz_demap
       BEAT_TBL: queue_push_beat.kind = LBEAT_TBL;
       BEAT_CELL: begin
         queue_push_beat.kind = LBEAT_LLRS;
-        queue_push_beat.payload = llrs_s14;
+        queue_push_beat.payload = llrs_s18;
       end
       default:  queue_push_beat.kind = LBEAT_ABORT;
     endcase
   end
 
-  mgz_fifo #(
+  mgz_demap_queue #(
       .WIDTH($bits(mgz_llr_beat_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
@@ -492,14 +496,6 @@ module mgz_demap
     logic signed [SQUARE_W-1:0] wide;
     wide = SQUARE_W'(value) * SQUARE_W'(value);
     return DIST_W'(wide);
-  endfunction
-
-  // two neighbouring weight digits, each times both magnitude halves
-  function automatic logic [PAIR_W-1:0] pair_sum(
-      logic [PART_LOW_W-1:0] low_even, logic [PART_HIGH_W-1:0] high_even,
-      logic [PART_LOW_W-1:0] low_odd, logic [PART_HIGH_W-1:0] high_odd);
-    return PAIR_W'(low_even) + (PAIR_W'(high_even) << MAG_LOW_W) + (PAIR_W'(low_odd) << DIGIT_W)
-        + (PAIR_W'(high_odd) << (MAG_LOW_W + DIGIT_W));
   endfunction
 
   function automatic logic [DIST_W-1:0] smaller(logic [DIST_W-1:0] a, logic [DIST_W-1:0] b);

@@ -2,6 +2,7 @@ module mgz_demap_chk
   import mgz_pkg::*;
 #(
     parameter  int unsigned QUEUE_DEPTH   = 32,
+    parameter  int unsigned STAGES        = 15,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
@@ -13,9 +14,59 @@ module mgz_demap_chk
     input mgz_llr_beat_t demap_bitdi_beat,
     input logic bitdi_demap_ready,
     input logic queue_push,
+    input mgz_llr_beat_t queue_push_beat,
     input logic [QUEUE_COUNT_W-1:0] queue_count,
-    input logic [QUEUE_COUNT_W-1:0] occupancy
+    input logic [QUEUE_COUNT_W-1:0] occupancy,
+    input logic raw_valid,
+    input mgz_beat_e raw_kind,
+    input logic raw_rotated,
+    input logic rotated_valid
 );
+
+  logic accept;
+  assign accept = cellin_demap_valid && demap_cellin_ready;
+
+  // cycles since reset, up to the pipeline depth, so that a beat accepted
+  // before a reset is never looked for after it
+  logic [$clog2(STAGES+1)-1:0] settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= '0;
+    end else if (settled_q != STAGES) begin
+      settled_q <= settled_q + 1'b1;
+    end
+  end
+
+  // every class takes the same latency: class 2 metrics reach the raw stage
+  // together with their cell
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rotated_valid == (raw_valid && raw_kind == BEAT_CELL && raw_rotated))
+  else $error("class 2 metrics out of step with their cell");
+
+  // one output beat for each accepted beat, STAGES cycles later and in order
+  assert property (@(posedge clk) disable iff (!rst_n) settled_q == STAGES |-> queue_push == $past(
+      accept, STAGES
+  ))
+  else $error("demap output beat without its input beat, or input beat lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled_q == STAGES && queue_push |->
+        queue_push_beat.lane == $past(
+      cellin_demap_beat.lane, STAGES
+  ) && queue_push_beat.kind == mgz_lbeat_e'($past(
+      cellin_demap_beat.kind, STAGES
+  )) && queue_push_beat.last == $past(
+      cellin_demap_beat.last, STAGES
+  ))
+  else $error("demap output beat differs in lane, kind or last flag from its input beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled_q == STAGES && queue_push && queue_push_beat.kind != LBEAT_LLRS |->
+        queue_push_beat.payload == LBEAT_PAYLOAD_W'($past(
+      cellin_demap_beat.payload, STAGES
+  )))
+  else $error("demap changed the payload of a header, table or abort beat");
 
   // output handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -58,7 +109,8 @@ module mgz_demap_chk
 endmodule
 
 bind mgz_demap mgz_demap_chk #(
-    .QUEUE_DEPTH(32)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .STAGES     (STAGES)
 ) u_demap_chk (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -69,6 +121,11 @@ bind mgz_demap mgz_demap_chk #(
     .demap_bitdi_beat  (demap_bitdi_beat),
     .bitdi_demap_ready (bitdi_demap_ready),
     .queue_push        (valid_q[ST_OUT]),
+    .queue_push_beat   (queue_push_beat),
     .queue_count       (queue_count),
-    .occupancy         (occupancy_q)
+    .occupancy         (occupancy_q),
+    .raw_valid         (valid_q[ST_RAW-1]),
+    .raw_kind          (tag_q[ST_RAW-1].kind),
+    .raw_rotated       (cfg_q[ST_RAW-1].rotated),
+    .rotated_valid     (rotated_valid_s10)
 );

@@ -5,9 +5,14 @@ INPATH_RTL := \
   rtl/common/mgz_pkg.sv \
   rtl/common/mgz_ram_pkg.sv \
   rtl/bitdi/mgz_bitdi_pkg.sv \
+  rtl/demap/mgz_demap_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \
+  rtl/demap/mgz_demap_minima.sv \
+  rtl/demap/mgz_demap_queue.sv \
+  rtl/demap/mgz_demap_rotated.sv \
+  rtl/demap/mgz_demap_scale.sv \
   rtl/bitdi/mgz_bitdi_plan.sv \
   rtl/bitdi/mgz_bitdi_queue.sv \
   rtl/bitdi/mgz_bitdi_rows.sv \
