@@ -154,8 +154,7 @@ module mgz_demap_rotated
   // layout repair. So products wider than 24 bits are formed from 5- or
   // 6-bit pieces of a factor and summed a stage later, multiples are kept as
   // a sum and a carry word, and F, G, the keys and the metrics add their
-  // lower halves a stage ahead of their upper halves; no carry chain in a
-  // stage is longer than 31 bits.
+  // lower halves a stage ahead of their upper halves.
 
   // the weights times 6-bit pieces of the lane products, and times the
   // components
