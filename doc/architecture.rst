@@ -133,6 +133,110 @@ does not pair. A satellite frame with a CLASS 2 table set passes with its cells
 unpaired and is ended with TABLE by the bit deinterleaver, which serves the
 class for memory frames only.
 
+Demapper
+--------
+
+The demapper (``mgz_demap``) takes one beat of either lane every cycle into a
+pipeline of 19 stages that never stalls. Header, table and abort beats pass
+unchanged, and a cell beat leaves with its 2 to 12 LLRs. Every beat takes the
+same 19 cycles whatever its class, so the beats of both lanes leave in the
+order in which they came. Each lane has its own table registers, which the
+table beats load at the input stage. A cell takes its lane's values there and
+carries what later stages need, so a later frame's table words never change a
+cell in flight.
+
+=======  ========================================  ==============================================
+stage    classes 0 and 1                           class 2 (``mgz_demap_rotated``)
+=======  ========================================  ==============================================
+0        input register and lane tables            input register and lane tables
+1        differences to the points, axis values    weights times the lane products, ``wI*I``,
+                                                   ``wQ*Q``
+2        squared distances                         P, R and X / 2; ``wI*I`` and ``wQ*Q`` times
+                                                   the basis
+3        minimum trees (class 0) and axis          F and G (lower half), multiples of X / 2,
+         metrics (class 1), one level a stage      P and R
+         from stage 3 to stage 7
+4                                                  keys (lower half), F and G (upper half)
+5                                                  keys (upper half), multiples of F and G
+6                                                  threshold comparisons, counts, base (lower
+                                                   half)
+7                                                  base (upper half), metric (lower half)
+8        raw metrics                               metric (upper half)
+9, 10    delay                                     label-bit minima
+11-13    raw metric less zero, magnitude and sign  difference of the minima, magnitude and sign
+14-16    magnitude times weight                    magnitude times weight
+17, 18   rounding and saturation, LLRs             rounding and saturation, LLRs
+=======  ========================================  ==============================================
+
+Rotated square QAM
+~~~~~~~~~~~~~~~~~~
+
+Class 2 takes the minima of :doc:`datapath` over the rows and columns of the
+lattice instead of its points. Less a term that every point shares, the
+metric of point ``(a, e)`` is ``a*a*P + e*e*R + a*e*X - 2a*F - 2e*G``, with
+the coefficients below. Along row ``a`` it is ``e*e*R + e*K(a)`` plus a term
+in ``a`` alone, with the key ``K(a) = a*X - 2G``. Because ``R`` is never
+negative, the row is convex in ``e``: going from ``e`` to ``e + 2`` lowers it
+exactly when ``K(a) < -4j*R`` with ``e = 2j - 1``. The comparisons with these
+thresholds form a thermometer whose count ``c`` gives the best level
+``e = 2c - 15``, and the row minimum is the row's metric at that level. A tie
+gives the same minimum either way. Columns work the same way with ``P``,
+``L(e) = e*X - 2F`` and the thresholds ``-4j*P``.
+
+There are 16 row slots and 16 column slots, at the levels ``2r - 15`` of
+256-QAM. A smaller size uses the middle ``2**h`` slots of each, forces the
+comparisons of steps outside its levels (true below them, false above them) so
+that the best level stays inside, and gives its unused slots the largest
+metric. Each slot compares its key with 14 thresholds and takes the middle
+step from its sign, 448 comparators a cell. The thresholds are ``R``, ``3R``,
+``5R`` and ``7R`` shifted, and a comparison with a negative threshold
+``-4j*R`` is made as ``~K >= 4j*R``. ``e*e*R`` is picked one-hot from the odd
+square multiples of ``R``, and ``2c*K`` is added from the bits of ``c``.
+
+The eight label-bit minima of a side come from one tree of compare-selects
+(``mgz_demap_minima``). For 256-QAM, label bits 0 to 2 never split two
+neighbouring slots, and bit 3 groups slots ``4m`` and ``4m + 3`` for value 1
+and ``4m + 1`` and ``4m + 2`` for value 0. Pair minima, quad minima, the pairs
+``(0, 3)`` and ``(1, 2)`` of pairs, and the bit-3 groups give all eight with 36
+compare-selects a side. For ``h < 4`` bits per axis, label bit ``n`` is bit
+``n + 4 - h`` of the 256-QAM label on the used slots, and bit 1 is its
+inverse, so the same minima serve every size. Cell bit ``2n`` comes from the
+rows and ``2n + 1`` from the columns, and bits from ``2h`` on are zero.
+
+Synthesis builds a sum of two words as one ripple adder whenever its timing
+estimate allows it, and a ripple adder of 33 bits misses the clock before
+layout repair. Class 2 therefore keeps its sums of two wide words short:
+
+* products wider than 24 bits are formed from 5-bit or 6-bit pieces of one
+  factor and summed in the next stage,
+* the odd multiples of ``X / 2``, ``P``, ``R``, ``F`` and ``G`` are kept as a
+  sum and a carry word, which the sums that read them take as two operands,
+* F, G, the keys, the base and the metric add their lower 17 bits a stage
+  ahead of their upper bits, which take the carries of the lower half.
+
+Words 4 and 5 of a lane load its basis at the input stage, and its products
+``U1*U1``, ``U2*U2`` and ``U1*U2`` (and those of ``V``) are formed over the
+next two cycles. A lane's cells follow those words by more than 50 beats.
+
+Weighting and output queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each output bit has its own scaling pipeline (``mgz_demap_scale``). It takes
+the two label-bit minima of class 2, or the raw metric and zero of the other
+classes, forms both differences, each over two stages, and keeps the one that
+is not negative as the magnitude. The magnitude is multiplied by the weight in
+2-bit digits of the weight, summed for each half of the magnitude and then
+whole, and rounded and saturated as :doc:`datapath` states. The weight is
+``(w * ns) >> 8`` with ``w = csi``, or ``w = 256`` for class 2, whose
+channel-state weights are inside its metric. Each bit keeps its own copy of
+the weight, loaded only while the bit is used.
+
+The output queue (``mgz_demap_queue``) holds 36 beats, the 19 of the pipeline
+and 17 more, in flops. The input is ready while fewer than 36 beats are in the
+pipeline and the queue together, so the pipeline always finds room, and a
+refused header or table beat at the bit deinterleaver holds the input after
+the 17 beats beyond those in flight. The queue's pointers wrap at 36.
+
 Bit deinterleaver
 -----------------
 

@@ -100,7 +100,28 @@ points as class 1 does. The raw metric of bit ``k`` is
 
 The result is exact, so it depends only on these definitions and not on how
 the minima are found. The demapper finds them without forming all points, by
-the row and column method in :doc:`architecture`.
+the row and column method in :doc:`architecture`, which takes these values of
+a cell:
+
+.. code-block:: text
+
+   P    = wI*U1**2 + wQ*V1**2               31 bits unsigned
+   R    = wI*U2**2 + wQ*V2**2               31 bits unsigned
+   X    = 2*(wI*U1*U2 + wQ*V1*V2)           31 bits signed
+   F    = wI*I*U1 + wQ*Q*V1                 32 bits signed
+   G    = wI*I*U2 + wQ*Q*V2                 32 bits signed
+   K(a) = a*X - 2*G                         33 bits signed (rows)
+   L(e) = e*X - 2*F                         33 bits signed (columns)
+   4*j*R, 4*j*P                             30 bits unsigned, 1 <= j <= 2**(h-1) - 1
+   a*a*P, e*e*R                             31 bits unsigned
+   M(a) = min over e of m(a, e) - E         34 bits signed (rows, and N(e) for columns)
+   E    = wI*I**2 + wQ*Q**2
+
+Each value fits its width for every basis that the table check accepts and
+every level and step of the size. The demapper leaves out ``E``, which every
+point of a cell shares, so that ``raw[k]`` is the difference of two row (even
+``k``) or column (odd ``k``) minima, and it adds the terms of ``M`` modulo
+``2**34``.
 
 Weighting, rounding and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
