@@ -1,5 +1,6 @@
 module mgz_demap
   import mgz_pkg::*;
+  import mgz_demap_pkg::METRIC_W;
 (
     input logic clk,
     input logic rst_n,
@@ -24,7 +25,6 @@ module mgz_demap
   localparam int unsigned WEIGHT_W = NOISE_W;
   localparam int unsigned ROTATED_BITS = 8;
   localparam int unsigned ROTATED_DEPTH = 11;
-  localparam int unsigned METRIC_W = 34;
   localparam int unsigned TREE_LEVELS = $clog2(MAX_POINTS);
   localparam int unsigned TREES = 2 * LABEL_W;
   localparam int unsigned NARROW_BITS = MAX_BITS_PER_CELL - LABEL_W;
@@ -144,7 +144,6 @@ module mgz_demap
   assign lane_s0 = tag_q[ST_IN].lane;
   assign table_s0 = valid_q[ST_IN] && tag_q[ST_IN].kind == BEAT_TBL;
   assign point_index_s0 = LABEL_W'(table_word_s0.addr - TWORD_W'(TW_POINT));
-
 
   // lane tables
   logic [1:0] lane_class_q[LANES_IN];

@@ -1,9 +1,9 @@
 module mgz_demap_rotated
   import mgz_pkg::*;
+  import mgz_demap_pkg::*;
 #(
     localparam int unsigned BASIS_W  = 12,
-    localparam int unsigned OUT_BITS = 8,
-    localparam int unsigned METRIC_W = 34
+    localparam int unsigned OUT_BITS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,7 +23,6 @@ module mgz_demap_rotated
   localparam int unsigned LANES_IN = 2;
   localparam int unsigned LEVELS = 16;
   localparam int unsigned HALF_LEVELS = LEVELS / 2;
-  localparam int unsigned LABELS = 4;
   localparam int STEPS = HALF_LEVELS - 1;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned PRODUCT_W = 2 * BASIS_W;
@@ -38,12 +37,6 @@ module mgz_demap_rotated
   localparam int unsigned KEY_W = 33;
   localparam int unsigned CURVE_W = 31;
   localparam int unsigned ODD_W = 29;
-  localparam int unsigned FACTOR_W = 9;
-  localparam int unsigned OPERANDS = 6;
-  localparam int unsigned SPLIT_W = METRIC_W / 2;
-  localparam int unsigned UPPER_W = METRIC_W - SPLIT_W;
-  localparam int unsigned PARTS = 8;
-  localparam int unsigned LOWER_SUM_W = SPLIT_W + $clog2(PARTS + 1);
   localparam int unsigned CURVE_UPPER_W = CURVE_W - SPLIT_W;
   localparam logic signed [METRIC_W-1:0] METRIC_NONE = {1'b0, {(METRIC_W - 1) {1'b1}}};
 
@@ -67,17 +60,6 @@ module mgz_demap_rotated
 
   // h - 1, with h = bits / 2 bits per axis
   typedef logic [1:0] half_t;
-  typedef logic [METRIC_W-1:0] word_t;
-  typedef logic [OPERANDS-1:0][METRIC_W-1:0] operands_t;
-  typedef logic [PARTS-1:0][METRIC_W-1:0] parts_t;
-  typedef logic [LOWER_SUM_W-1:0] lower_sum_t;
-  typedef logic [UPPER_W-1:0] upper_t;
-  typedef logic [LOWER_SUM_W-SPLIT_W-1:0] carry_t;
-
-  typedef struct packed {
-    word_t sum;
-    word_t carry;
-  } carry_save_t;
 
   // Index c is the component (0 for i, weighed by csi, and 1 for q, by
   // csi_q) and v the basis vector (0 for the rows, U1 and V1, and 1 for the
@@ -168,13 +150,13 @@ module mgz_demap_rotated
   assign metric_valid = valid_q[ST_QUAD];
 
   // Synthesis builds a two-word sum as one ripple adder whenever its timing
-  // estimate allows, and a 33-bit ripple adder misses the clock without
-  // layout repair. So wider products are formed from halves of a factor and
-  // summed a stage later, multiples are kept as a sum and a carry word, and
-  // the key and the metric add their lower halves a stage ahead of their
-  // upper halves; no carry chain in a stage is longer than 31 bits.
+  // estimate allows, and a ripple adder of 33 bits misses the clock without
+  // layout repair. So products wider than 24 bits are formed from 5- or
+  // 6-bit pieces of a factor and summed a stage later, multiples are kept as
+  // a sum and a carry word, and F, G, the keys and the metrics add their
+  // lower halves a stage ahead of their upper halves.
 
-  // the weights times the halves of the lane products and times the
+  // the weights times 6-bit pieces of the lane products, and times the
   // components
   logic signed [PIECE_PRODUCT_W-1:0] product_s1[PRODUCTS][2][PIECES];
   logic signed [SCALED_W-1:0] scaled_s1[2];
@@ -202,7 +184,7 @@ module mgz_demap_rotated
     end
   end
 
-  // quad[0] = P, quad[1] = R and cross = X / 2, and the halves of the
+  // quad[0] = P, quad[1] = R and cross = X / 2, and 5-bit pieces of the
   // weighted components times the basis
   logic signed [COEF_W-1:0] quad_s2[2];
   logic signed [COEF_W-1:0] cross_s2;
@@ -262,21 +244,25 @@ module mgz_demap_rotated
   logic signed [METRIC_W-1:0] linear_s4[2];
   logic [CURVE_W-1:0] curve_q[ST_KEY_LOWER:ST_COUNT][2][HALF_LEVELS];
   logic [ODD_W-1:0] odd_q[ST_KEY_LOWER:ST_KEY][2][0:3];
+  parts_t key_lower_parts_s3[2][LEVELS];
+  upper_t linear_upper_s3[2];
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      for (int r = 0; r < LEVELS; r++) begin
+        key_lower_parts_s3[side][r] = key_parts(
+            cross_odd_s3[level_index(r)], {UPPER_W'(0), ~linear_lower_s3[1-side][SPLIT_W-1:0]}, r);
+      end
+      linear_upper_s3[side] = upper_sum(linear_parts(linear_term_q[ST_LINEAR][side]),
+                                        carry_t'(linear_lower_s3[side] >> SPLIT_W));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_LINEAR]) begin
       for (int side = 0; side < 2; side++) begin
         for (int r = 0; r < LEVELS; r++) begin
-          key_lower_s4[side][r] <= lower_sum(
-              key_parts(
-                  cross_odd_s3[level_index(
-                      r
-                  )],
-                  {
-                    UPPER_W'(0), ~linear_lower_s3[1-side][SPLIT_W-1:0]
-                  },
-                  r)
-          );
+          key_lower_s4[side][r] <= lower_sum(key_lower_parts_s3[side][r]);
         end
         for (int m = 0; m < HALF_LEVELS; m++) begin
           curve_q[ST_KEY_LOWER][side][m] <=
@@ -286,15 +272,7 @@ module mgz_demap_rotated
         for (int i = 1; i <= 3; i++) begin
           odd_q[ST_KEY_LOWER][side][i] <= ODD_W'(resolve(odd_s3[side][i], 2 * i + 1));
         end
-        linear_s4[side] <= {
-          upper_sum(
-              linear_parts(
-                  linear_term_q[ST_LINEAR][side]
-              ),
-              carry_t'(linear_lower_s3[side] >> SPLIT_W)
-          ),
-          linear_lower_s3[side][SPLIT_W-1:0]
-        };
+        linear_s4[side] <= {linear_upper_s3[side], linear_lower_s3[side][SPLIT_W-1:0]};
       end
       for (int m = 0; m < HALF_LEVELS; m++) begin
         cross_odd_upper_s4[m][0] <= upper_t'(cross_odd_s3[m].sum >> SPLIT_W);
@@ -512,83 +490,15 @@ module mgz_demap_rotated
     end
   end
 
-  // Minima over the slots of each label bit of 256-QAM, whose subsets serve
-  // the smaller sizes too. Bits 0 to 2 never split a neighbouring pair, and
-  // bit 3 takes slots 4m and 4m + 3 for value 1, 4m + 1 and 4m + 2 for 0.
-  logic signed [METRIC_W-1:0] pair_s9[2][HALF_LEVELS];
-  logic signed [METRIC_W-1:0] ring_s9[2][2][LABELS];
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_METRIC]) begin
-      for (int side = 0; side < 2; side++) begin
-        for (int m = 0; m < HALF_LEVELS; m++) begin
-          pair_s9[side][m] <= smaller(metric_s8[side][2*m], metric_s8[side][2*m+1]);
-        end
-        for (int m = 0; m < LABELS; m++) begin
-          ring_s9[side][1][m] <= smaller(metric_s8[side][4*m], metric_s8[side][4*m+3]);
-          ring_s9[side][0][m] <= smaller(metric_s8[side][4*m+1], metric_s8[side][4*m+2]);
-        end
-      end
-    end
-  end
-
-  // quads serve bits 0 and 1, mids bit 2
-  logic signed [METRIC_W-1:0] quad_s10[2][LABELS];
-  logic signed [METRIC_W-1:0] mid_s10[2][2][2];
-  logic signed [METRIC_W-1:0] ring_s10[2][2][2];
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_PAIR]) begin
-      for (int side = 0; side < 2; side++) begin
-        for (int m = 0; m < LABELS; m++) begin
-          quad_s10[side][m] <= smaller(pair_s9[side][2*m], pair_s9[side][2*m+1]);
-        end
-        for (int m = 0; m < 2; m++) begin
-          mid_s10[side][1][m]  <= smaller(pair_s9[side][4*m], pair_s9[side][4*m+3]);
-          mid_s10[side][0][m]  <= smaller(pair_s9[side][4*m+1], pair_s9[side][4*m+2]);
-          ring_s10[side][1][m] <= smaller(ring_s9[side][1][2*m], ring_s9[side][1][2*m+1]);
-          ring_s10[side][0][m] <= smaller(ring_s9[side][0][2*m], ring_s9[side][0][2*m+1]);
-        end
-      end
-    end
-  end
-
-  // label-bit minima, then each output bit takes its pair
-  logic signed [METRIC_W-1:0] label_min_s10[2][LABELS][2];
-
-  always_comb begin
-    for (int side = 0; side < 2; side++) begin
-      label_min_s10[side][0][1] = smaller(quad_s10[side][0], quad_s10[side][1]);
-      label_min_s10[side][0][0] = smaller(quad_s10[side][2], quad_s10[side][3]);
-      label_min_s10[side][1][1] = smaller(quad_s10[side][0], quad_s10[side][3]);
-      label_min_s10[side][1][0] = smaller(quad_s10[side][1], quad_s10[side][2]);
-      for (int v = 0; v < 2; v++) begin
-        label_min_s10[side][2][v] = smaller(mid_s10[side][v][0], mid_s10[side][v][1]);
-        label_min_s10[side][3][v] = smaller(ring_s10[side][v][0], ring_s10[side][v][1]);
-      end
-    end
-  end
-
-  // Bit n of the smaller sizes is label bit n + 4 - h of 256-QAM on the used
-  // slots, and bit 1 is its inverse. Bit 2n comes from the rows and bit
-  // 2n + 1 from the columns. The demapper registers the pairs with its own
-  // class selection.
-  always_comb begin
-    for (int n = 0; n < LABELS; n++) begin
-      for (int side = 0; side < 2; side++) begin
-        if (n > int'(half_q[ST_QUAD])) begin
-          metric_one[2*n+side]  = '0;
-          metric_zero[2*n+side] = '0;
-        end else if (n == 1 && half_q[ST_QUAD] != 2'd3) begin
-          metric_one[2*n+side]  = label_min_s10[side][label_of(half_q[ST_QUAD], n)][0];
-          metric_zero[2*n+side] = label_min_s10[side][label_of(half_q[ST_QUAD], n)][1];
-        end else begin
-          metric_one[2*n+side]  = label_min_s10[side][label_of(half_q[ST_QUAD], n)][1];
-          metric_zero[2*n+side] = label_min_s10[side][label_of(half_q[ST_QUAD], n)][0];
-        end
-      end
-    end
-  end
+  // minima of the label bits
+  mgz_demap_minima u_minima (
+      .clk        (clk),
+      .valid      (valid_q[ST_PAIR:ST_METRIC]),
+      .metric_s8  (metric_s8),
+      .half_s10   (half_q[ST_QUAD]),
+      .metric_one (metric_one),
+      .metric_zero(metric_zero)
+  );
 
   function automatic half_t half_code(logic [BPC_W-1:0] bits);
     if (bits < BPC_W'(4)) begin
@@ -599,7 +509,6 @@ module mgz_demap_rotated
     return half_t'(bits[2:1] - 2'd1);
   endfunction
 
-  // weight times the low (unsigned) and high (signed) half of a product
   // a factor times the lower (unsigned) or upper (signed) half of another
   function automatic logic signed [HALF_PRODUCT_W-1:0] half_product(
       logic signed [BASIS_W-1:0] first, logic signed [BASIS_W-1:0] second, int half);
@@ -687,77 +596,6 @@ module mgz_demap_rotated
     return sum_parts(words);
   endfunction
 
-  function automatic word_t sum_parts(parts_t words);
-    word_t sum;
-    sum = '0;
-    for (int k = 0; k < PARTS; k++) begin
-      sum = sum + words[k];
-    end
-    return sum;
-  endfunction
-
-  function automatic word_t sum_of(operands_t words);
-    word_t sum;
-    sum = '0;
-    for (int k = 0; k < OPERANDS; k++) begin
-      sum = sum + words[k];
-    end
-    return sum;
-  endfunction
-
-  // value times a constant as a sum and a carry word of its signed powers of
-  // two, where each negative power is taken as its complement; the ones that
-  // complete the negation are left to the reader of the words
-  function automatic carry_save_t multiple_terms(word_t value, int factor);
-    word_t terms[4];
-    int rest;
-    int count;
-    carry_save_t first;
-    terms = '{default: '0};
-    count = 0;
-    rest  = factor;
-    for (int k = 0; k < FACTOR_W; k++) begin
-      if ((rest & 3) == 1) begin
-        terms[count] = value << k;
-        count = count + 1;
-        rest = rest - 1;
-      end else if ((rest & 3) == 3) begin
-        terms[count] = ~(value << k);
-        count = count + 1;
-        rest = rest + 1;
-      end
-      rest = rest >>> 1;
-    end
-    first = compress(terms[0], terms[1], terms[2]);
-    if (count > 3) begin
-      return compress(first.sum, first.carry, terms[3]);
-    end
-    return first;
-  endfunction
-
-  function automatic carry_save_t compress(word_t first, word_t second, word_t third);
-    compress.sum   = first ^ second ^ third;
-    compress.carry = ((first & second) | (first & third) | (second & third)) << 1;
-  endfunction
-
-  // the ones that multiple_terms leaves out
-  function automatic int multiple_ones(int factor);
-    int rest;
-    int ones;
-    ones = 0;
-    rest = factor;
-    for (int k = 0; k < FACTOR_W; k++) begin
-      if ((rest & 3) == 3) begin
-        ones = ones + 1;
-        rest = rest + 1;
-      end else if ((rest & 3) == 1) begin
-        rest = rest - 1;
-      end
-      rest = rest >>> 1;
-    end
-    return ones;
-  endfunction
-
   // own term a*a*P - 2aF = curve -+ slope, and -16K
   function automatic parts_t base_parts(word_t curve, carry_save_t slope,
                                         logic signed [KEY_W-1:0] key, int unsigned slot);
@@ -786,11 +624,6 @@ module mgz_demap_rotated
     };
   endfunction
 
-  // an upper half back in its place in a word
-  function automatic word_t upper_word(upper_t upper);
-    return {upper, SPLIT_W'(0)};
-  endfunction
-
   // base, e*e*R, K and 2cK
   function automatic parts_t metric_parts(word_t base, word_t square, logic signed [KEY_W-1:0] key,
                                           logic [COUNT_W-1:0] count);
@@ -806,33 +639,6 @@ module mgz_demap_rotated
     };
   endfunction
 
-  // the lower half of a sum with its carries, and the upper half given the
-  // carries of the lower one
-  function automatic lower_sum_t lower_sum(parts_t words);
-    lower_sum_t sum;
-    sum = '0;
-    for (int k = 0; k < PARTS; k++) begin
-      sum = sum + lower_sum_t'(words[k][SPLIT_W-1:0]);
-    end
-    return sum;
-  endfunction
-
-  function automatic upper_t upper_sum(parts_t words, carry_t carry);
-    upper_t sum;
-    sum = upper_t'(carry);
-    for (int k = 0; k < PARTS; k++) begin
-      sum = sum + upper_t'(words[k] >> SPLIT_W);
-    end
-    return sum;
-  endfunction
-
-
-  // a sum and a carry word of multiple_terms added, with its ones
-  function automatic word_t resolve(carry_save_t words, int factor);
-    int ones;
-    ones = multiple_ones(factor);
-    return words.sum + words.carry + word_t'(ones);
-  endfunction
 
   // 4jR from R, 3R, 5R and 7R
   function automatic logic signed [KEY_W-1:0] threshold(logic [ODD_W-1:0] odd[0:3], int step);
@@ -889,16 +695,6 @@ module mgz_demap_rotated
       value = value | (curve[m] & {CURVE_W{pick[m]}});
     end
     return value;
-  endfunction
-
-  function automatic logic signed [METRIC_W-1:0] smaller(logic signed [METRIC_W-1:0] a,
-                                                         logic signed [METRIC_W-1:0] b);
-    return (a <= b) ? a : b;
-  endfunction
-
-  // the 256-QAM label bit of bit n; bits beyond the size wrap, and are zero
-  function automatic logic [1:0] label_of(half_t half, int unsigned n);
-    return (n == 0) ? 2'd0 : 2'(n) + 2'd3 - half;
   endfunction
 
 endmodule
