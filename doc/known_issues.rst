@@ -104,6 +104,38 @@ These do not fail a test today.
   for each of the four, with gaps of 2,414 to 23,834 cycles, so the gap
   check covers the other four frames (65 cycles each) in the small build,
   against all eight in the large build (65 to 71 cycles).
+- Short frames on both lanes were not tested for the input rate. A trial
+  with short unrotated frames on both lanes of the small build saw the pool
+  hold chunks back for 1,359 cycles, and the demapper then refused cells for
+  11 to 133 cycles in five memory frames and two satellite frames. The
+  committed input-rate tests, ``input_rate_rotated`` among them, use normal
+  frames. The cause was not examined.
+- Rotated frames: the LLRs of a rotated frame that ends with TABLE (a
+  satellite frame, BITS other than 2, 4, 6 or 8, or a basis out of range) are
+  not specified, and the input-path bench checks only that such a frame ends
+  with TABLE. The bench runs class 2 at neither SHIFT 0 nor 63, and at the
+  largest noise scale in one frame only.
+- Rotated frames: a wrong Q pairing of one cell is usually corrected by the
+  decoder, so ``rotated_pairing`` tells the pairing from its faults on bypass
+  records. A Q left over from the previous frame changed 3 of its 11
+  records in a trial with the model. ``rotated_reset`` had one cell read
+  open when the reset came, and the cell-input bench bounds the cells sent
+  ahead of a read-error abort (fewer than 400) rather than checking their
+  exact number.
+- The reference model finds the rotated raw metrics by two methods and
+  requires them to agree, but does not check the widths of the demapper's
+  intermediate values (doc/datapath.rst) against their bounds. Both methods
+  and the input-path bench's own enumeration were written from the same
+  specification.
+- The demapper meets the clock with its rotated sums split over stages,
+  because synthesis builds plain ripple adders where its estimate allows, and
+  a 33-bit one misses with ideal clocks. The ideal-clock slack of the
+  demapper moved by up to 150 ps between runs of similar RTL.
+- A satellite frame of a rotated table set takes a pool slot for its whole
+  length before it ends with TABLE, as the specification requires.
+- The demapper's output queue (``mgz_demap_queue``) is nearly a copy of the
+  common FIFO, which takes only power-of-two depths, and the queue needs 36
+  entries.
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
