@@ -19,11 +19,20 @@ include tools/synth.mk
 include tools/pnr.mk
 
 # top-level tests in the project's simulator, from the same sources
-TOP_SIM_RUN = $(POPPY) sim $(POPPY_THREADS) --top tb --timescale 1ps/1ps --two-state=random:1 --two-state-module mgz_top
+TOP_SIM_STATE = --two-state=random:1 --two-state-module mgz_top
+TOP_SIM_RUN = $(POPPY) sim $(POPPY_THREADS) --top tb --timescale 1ps/1ps $(TOP_SIM_STATE)
 TOP_SIM_SEED = --seed 
 # a later random-state option overrides the one above, so a test can start
 # the design from a state of its own seed
 TOP_SIM_STATE_SEED = --two-state=random:
+
+# the same tests as one batch, which compiles the design once for every set
+# of tests with the same build options. The random-state options go with
+# each test, because given with the command they make every test compile
+# apart. --calls-out lets the parity test start its checker, which a batch
+# refuses otherwise. An empty TOP_SIM_BATCH runs a process a test.
+TOP_SIM_BATCH = tools/sim_batch.sh $(POPPY) batch --plain --calls-out $(POPPY_THREADS) --top tb --timescale 1ps/1ps
+TOP_SIM_TEST_OPTIONS = $(TOP_SIM_STATE)
 
 # the tools of this folder that the CI steps call must be on the path
 .PHONY: tools-check
