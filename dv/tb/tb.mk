@@ -79,16 +79,26 @@ tb-vectors:
 # option, come from the tool settings in tools/
 TB_VERILATOR_RUN = $(TB_OBJ)/Vtb +verilator+rand+reset+2 +DUMP_DIR=$(TB_DIR)/logs-$(TB_VARIANT)
 TB_SIM_RUN = $(TOP_SIM_RUN) $(call tb_files,$(TB_CONFIG)) +DUMP_DIR=$(TB_DIR)/sim-logs-$(TB_VARIANT)
+TB_SIM_BATCH = $(if $(TOP_SIM_BATCH),$(TOP_SIM_BATCH) $(call tb_files,$(TB_CONFIG)) +DUMP_DIR=$(TB_DIR)/sim-logs-$(TB_VARIANT))
 
+# $(1) run command, $(2) seed option, $(3) log folder, $(4) random-state
+# option, $(5) batch command and $(6) the options it gives every test
 tb_run = TB_RUN="$(1)" TB_SEED_OPTION="$(2)" TB_VECTORS=$(TB_VECTORS) \
 	TB_TIMEOUT=$(TB_TIMEOUT) TB_STATE_OPTION="$(4)" TB_STATE_TESTS="$(TOP_STATE_TESTS)" \
-	dv/tb/run_top.sh $(3)
+	TB_BATCH="$(5)" TB_TEST_OPTIONS="$(6)" TB_ALONE_TESTS="$(TOP_ALONE_TESTS)" dv/tb/run_top.sh $(3)
+
+# a batch keeps the files that a test writes in a folder of its own while it
+# runs, so a test that runs a program on its own dumps runs as a process of
+# its own
+TOP_ALONE_TESTS := modes_parity
 
 # the project's simulator compiles the design in seconds where Verilator
 # takes many minutes, so the default runs use it when the tool settings
 # name it (decided when the recipe runs, since those settings are read after
-# this file); test-top-verilator stays for coverage
-TB_DEFAULT_RUN = $(if $(TOP_SIM_RUN),$(call tb_run,$(TB_SIM_RUN),$(TOP_SIM_SEED),$(TB_DIR)/sim-logs-$(TB_VARIANT),$(TOP_SIM_STATE_SEED)),$(call tb_run,$(TB_VERILATOR_RUN),+verilator+seed+,$(TB_DIR)/logs-$(TB_VARIANT)))
+# this file), as one batch where they name one; test-top-verilator stays
+# for coverage
+TB_SIM_TESTS = $(call tb_run,$(TB_SIM_RUN),$(TOP_SIM_SEED),$(TB_DIR)/sim-logs-$(TB_VARIANT),$(TOP_SIM_STATE_SEED),$(TB_SIM_BATCH),$(if $(TB_SIM_BATCH),$(TOP_SIM_TEST_OPTIONS)))
+TB_DEFAULT_RUN = $(if $(TOP_SIM_RUN),$(TB_SIM_TESTS),$(call tb_run,$(TB_VERILATOR_RUN),+verilator+seed+,$(TB_DIR)/logs-$(TB_VARIANT)))
 
 test-top:
 	@$(MAKE) --no-print-directory $(if $(TOP_SIM_RUN),test-top-sim,test-top-verilator)
@@ -99,7 +109,7 @@ test-top-verilator: tb-vectors
 	@$(call tb_run,$(TB_VERILATOR_RUN),+verilator+seed+,$(TB_DIR)/logs-$(TB_VARIANT)) $(TOP_TESTS)
 
 test-top-sim: tb-vectors
-	@$(call tb_run,$(TB_SIM_RUN),$(TOP_SIM_SEED),$(TB_DIR)/sim-logs-$(TB_VARIANT),$(TOP_SIM_STATE_SEED)) $(TOP_TESTS)
+	@$(TB_SIM_TESTS) $(TOP_TESTS)
 
 test-top-large:
 	@$(MAKE) --no-print-directory test-top TB_CONFIG=large
