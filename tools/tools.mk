@@ -29,9 +29,10 @@ TOP_SIM_STATE_SEED = --two-state=random:
 # the same tests as one batch, which compiles the design once for every set
 # of tests with the same build options. The random-state options go with
 # each test, because given with the command they make every test compile
-# apart. --calls-out lets the parity test start its checker, which a batch
-# refuses otherwise. An empty TOP_SIM_BATCH runs a process a test.
-TOP_SIM_BATCH = tools/sim_batch.sh $(POPPY) batch --plain --calls-out $(POPPY_THREADS) --top tb --timescale 1ps/1ps
+# apart. Without --calls-out the batch refuses a test that starts a program,
+# so such a test fails unless it runs alone. An empty TOP_SIM_BATCH runs a
+# process a test.
+TOP_SIM_BATCH = tools/sim_batch.sh $(POPPY) batch --plain $(POPPY_THREADS) --top tb --timescale 1ps/1ps
 TOP_SIM_TEST_OPTIONS = $(TOP_SIM_STATE)
 
 # the tools of this folder that the CI steps call must be on the path
