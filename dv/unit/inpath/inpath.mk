@@ -78,9 +78,14 @@ INPATH_KNOWN_RUNS :=
 
 TEST_PREPARE += $(INPATH_OUT)/obj/Vtb_inpath
 
+# the scenarios spend most of their time in the model's fast-path C++, so
+# that part is compiled at -O1, as for the decoder bench, and the rest
+# without optimization
+INPATH_COV := --coverage-line --coverage-user -MAKEFLAGS OPT_FAST=-O1
+
 $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpath.sv
 	mkdir -p $(INPATH_OUT)
-	verilator $(INPATH_VFLAGS) $(COV_VFLAGS) --Mdir $(INPATH_OUT)/obj $(INPATH_RTL) $(INPATH_CHK) \
+	verilator $(INPATH_VFLAGS) $(INPATH_COV) --Mdir $(INPATH_OUT)/obj $(INPATH_RTL) $(INPATH_CHK) \
 	  $(INPATH_DIR)/tb_inpath.sv > $(INPATH_OUT)/verilate.log 2>&1 \
 	  || (cat $(INPATH_OUT)/verilate.log; exit 1)
 
