@@ -2,9 +2,23 @@
 # draws mutant lines once with shuf and appends them to mutants.tsv; rows are
 # never rewritten, later draws only add rows. With units named after the seed,
 # each of them gets count rows of its own, taken from its files in turn.
+# --files 'F ...' draws from those files alone, and --since REV from the lines
+# that were added or changed after commit REV alone.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
+only_files=""
+since=""
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --files) only_files=" $2 "; shift 2 ;;
+    --since) since=$2; shift 2 ;;
+    *) break ;;
+  esac
+done
+if [ -n "$since" ]; then
+  git rev-parse --verify --quiet "$since^{commit}" >/dev/null || { echo "draw.sh: no commit $since" >&2; exit 1; }
+fi
 count=${1:-30}
 seed=${2:-megrez}
 shift 2 || true
@@ -16,7 +30,7 @@ declare -A unit_test=(
   [bch]=sim-bch
 )
 
-control_re='valid|ready|state|count|cnt|_en|enable|last|full|empty|busy|idle|grant|req|ptr|index|pending|stall|hazard|flush|pause|quota|free'
+control_re='valid|ready|state|count|cnt|_en|enable|last|full|empty|busy|idle|grant|req|ptr|index|pending|stall|hazard|flush|pause|quota|free|kind|addr|_ok'
 
 # candidate lines: logic lines of the units' synthesis sources holding one of
 # the operators below
@@ -26,12 +40,26 @@ candidates() {
   for unit in "${units[@]}"; do
     for file in rtl/"$unit"/*.sv; do
       case "$file" in *_chk.sv) continue ;; esac
+      [ -z "$only_files" ] || [[ "$only_files" == *" $file "* ]] || continue
       grep -nE '(==|!=|&&|\|\||<=|>=| < | > | \+ 1|1.b[01]|!)' "$file" |
         grep -vE '^[0-9]+:\s*(//|`|import|parameter|localparam|module|input|output|logic\b|typedef)' |
         grep -vE 'always_ff|posedge|negedge|assert|\$|rst_n|for \(' |
-        sed -E "s|^([0-9]+):.*|$unit\t$file\t\1|"
+        sed -E "s|^([0-9]+):.*|$unit\t$file\t\1|" |
+        if [ -n "$since" ]; then
+          awk -F'\t' 'NR == FNR { keep[$1] = 1; next } keep[$3]' <(changed_lines "$file") -
+        else
+          cat
+        fi
     done
   done
+}
+
+# line numbers of the file that differ from commit $since, a new file wholly
+changed_lines() {
+  git diff -U0 --no-color "$since" -- "$1" |
+    sed -nE 's/^@@ -[0-9,]+ \+([0-9]+)(,([0-9]+))? @@.*/\1 \3/p' |
+    awk '{ n = ($2 == "") ? 1 : $2; for (k = 0; k < n; k++) print $1 + k }'
+  echo 0
 }
 
 pick_fault() {
