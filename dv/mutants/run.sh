@@ -66,9 +66,12 @@ PY
 
 # the vector sets are made once, before any copy, because the BCH set alone
 # takes gigabytes to make; a step that runs beside this one must not be making
-# them at the same time
-make --no-print-directory test-vectors >"$work/vectors.log" 2>&1 ||
-  echo "vector generation failed, see $work/vectors.log"
+# them at the same time. Only the decoder and BCH benches read them.
+if awk -F'\t' -v units="$units" '$1 ~ /^M/ && (units == "  " || index(units, " " $2 " ")) && $8 ~ /^sim-(decoder|bch)/ { found = 1 }
+    END { exit !found }' "$table"; then
+  make --no-print-directory test-vectors >"$work/vectors.log" 2>&1 ||
+    echo "vector generation failed, see $work/vectors.log"
+fi
 
 ids=()
 while IFS=$'\t' read -r id unit file line class old new test; do
