@@ -61,7 +61,7 @@ mutants:
 	BUILD=$(BUILD) MUTANTS_PROVED="$(MUTANTS_EQUIVALENT)" dv/mutants/run.sh $(MUTANT_UNITS)
 
 # surviving mutants proved equivalent to the design by a SymbiYosys miter
-MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47 M48
+MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47 M48 M52 M58 M61
 
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh $(MUTANTS_EQUIVALENT)

@@ -23,6 +23,11 @@ for id in "$@"; do
       proof=sat_lane
       tasks=$(tr 'A-Z' 'a-z' <<<"$id")
       ;;
+    rtl/cellin/mgz_cellin_lane_out.sv)
+      module=mgz_cellin_lane_out
+      proof=lane_out
+      tasks="mem sat"
+      ;;
     rtl/bch/mgz_bch.sv)
       module=mgz_bch
       proof=bch
@@ -37,6 +42,17 @@ for id in "$@"; do
       module=mgz_bitdi_rows
       proof=rows
       tasks="first second"
+      ;;
+    rtl/demap/mgz_demap_scale.sv)
+      module=mgz_demap_scale
+      proof=scale
+      tasks="wide narrow"
+      ;;
+    rtl/bitdi/mgz_bitdi.sv)
+      module=mgz_bitdi
+      proof=bitdi
+      tasks=bitdi
+      sync_reset=1
       ;;
     rtl/bitdi/mgz_bitdi_colrow.sv)
       module=mgz_bitdi_colrow
