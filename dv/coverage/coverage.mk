@@ -11,10 +11,12 @@ COV_TB = $(COV_DIR)/tb/verilator-small
 # test plan that the unit benches cannot see, with mem_qpsk, the frame test of
 # test-verilator; sat_drop_unmapped sends a satellite frame through a valid
 # map entry to an invalid code-slot header, where stats sends one with no
-# map entry
+# map entry; rotated_count (decoded, CELL_COUNT and CELL_READ) and
+# rotated_sat (TABLE), the shortest pair of short-frame rotated tests, reach
+# the four bins of cp_rotated
 COV_TOP_TESTS ?= mem_qpsk bypass error_irq frame_errors modes_budget stats axi_errors \
 	out_backpressure regs_access reset_core_traffic reset_core_reads reset_sat_traffic \
-	sat_drop_unmapped
+	sat_drop_unmapped rotated_count rotated_sat
 COV_TOP_JOBS ?= $(shell nproc)
 
 # the unit benches are built once, with coverage, for make test and make
@@ -24,6 +26,10 @@ UNIT_CFLAGS ?= -O0
 COV_VFLAGS = --coverage-line --coverage-user -CFLAGS $(UNIT_CFLAGS)
 # each run writes its data beside its log, under a name of its own
 cov_file = +verilator+coverage+file+$(1)
+
+# files whose own figures and unhit lines and branches the report lists
+COV_FILES ?= rtl/demap/mgz_demap.sv rtl/demap/mgz_demap_rotated.sv rtl/demap/mgz_demap_scale.sv \
+	rtl/demap/mgz_demap_queue.sv rtl/cellin/mgz_cellin_lane_out.sv rtl/bitdi/mgz_bitdi.sv
 
 .PHONY: coverage coverage-units coverage-top coverage-report test-verilator
 
@@ -112,7 +118,7 @@ coverage-report:
 	@$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat \
 	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst \
 	  --known doc/known_issues.rst --runs $(COV_DIR)/units $(COV_DIR)/top \
-	  --out $(COV_DIR)/report.txt
+	  $(if $(COV_FILES),--files $(COV_FILES)) --out $(COV_DIR)/report.txt
 
 # one frame test on the Verilator build of the small top, which CI runs to keep
 # the testbench building and running in Verilator

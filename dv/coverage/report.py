@@ -101,6 +101,8 @@ def main():
     parser.add_argument('--known', required=True)
     parser.add_argument('--runs', nargs='*', default=[])
     parser.add_argument('--out', required=True)
+    parser.add_argument('--files', nargs='*', default=[],
+                        help='RTL files whose own figures and unhit lines and branches are listed')
     args = parser.parse_args()
 
     whole, ranges = read_exclusions(args.exclusions)
@@ -164,6 +166,25 @@ def main():
             report.append(f'MISSED target: {kind} {share:.1f}% of at least {TARGET:.0f}% ({note})')
             if note == 'not listed':
                 failures.append(f'coverage {kind}')
+
+    for name in args.files:
+        report.append('')
+        lines = {number: count for (file, number), count in line_count.items() if file == name}
+        branches = {key[1:]: count for key, count in branch_count.items() if key[0] == name}
+        if not lines:
+            report.append(f'{name}: no points in the data')
+            failures.append(f'coverage file {name}')
+            continue
+        line_hit = sum(count > 0 for count in lines.values())
+        branch_hit = sum(count > 0 for count in branches.values())
+        report.append(f'{name}: lines {line_hit}/{len(lines)} {percent(line_hit, len(lines)):.1f}%, '
+                      f'branches {branch_hit}/{len(branches)} {percent(branch_hit, len(branches)):.1f}%')
+        unhit = sorted(number for number, count in lines.items() if not count)
+        if unhit:
+            report.append('  lines not hit: ' + ', '.join(str(number) for number in unhit))
+        for (line, name_field, other), count in sorted(branches.items(), key=lambda item: int(item[0][0])):
+            if not count:
+                report.append(f'  branch not hit: line {line} {other or name_field or ""}'.rstrip())
 
     report.append('')
     report.append('exclusions:')
