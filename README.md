@@ -142,10 +142,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames, column-row frames back to back | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +9 ps | `make synth` (`make synth-top`) |
-| the same, whole small build | 0 ps or more | +7 ps | `make synth` (`make synth-top-small`) |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -244 ps (pool decode read into the sequencer's first-touch flags, see the known issues) | `make synth` (`make synth-top`) |
-| the same, whole small build | 0 ps or more | -154 ps (bit deinterleaver parity staging) | `make synth` (`make synth-top-small`) |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +6 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +1 ps | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -177 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -102 ps (satellite FIFO read pointer into its loss counters) | `make pnr-small` (its synthesis step) |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 99.1% branches; every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 74.6 minutes | `.ci/run` |
 
@@ -179,29 +179,30 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| registers | 68,648 | 15,511 | 53,070 (41,508) | +60 | +113 | `make synth-regs` |
-| cell input | 14,489 | 3,146 | 17,338 (15,135) | +30 | +180 | `make synth-cellin` |
-| demapper | 107,020 | 20,871 | 15,172 | +3 | +70 | `make synth-demap` |
-| bit deinterleaver | 221,811 | 54,922 | 52,357 (19,722) | +26 | +105 | `make synth-bitdi` |
+| registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
+| cell input | 14,711 | 3,205 | 17,376 (15,135) | +162 | +170 | `make synth-cellin` |
+| demapper | 222,369 | 39,409 | 31,256 | +31 | +88 | `make synth-demap` |
+| bit deinterleaver | 223,605 | 54,925 | 52,334 (19,722) | +16 | +66 | `make synth-bitdi` |
 | pool | 53,212 | 10,127 | 226,586 (218,775) | +2 | +28 | `make synth-pool` |
 | sequencer | 11,531 | 2,328 | 1,787 | +21 | +137 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 179,166 | 9,821 | 24,516 | +97 | +239 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
-| whole large build | 987,824 | 160,880 | 571,754 (432,340) | +9 | -244 | `make synth-top` |
-| whole small build | 659,779 | 125,080 | 409,044 (313,715) | +7 | -154 | `make synth-top-small` |
+| whole large build | 1,106,817 | 181,098 | 588,318 (432,340) | +6 | -177 | `make synth-top` |
+| whole small build | 779,149 | 145,298 | 425,899 (313,715) | +1 | -102 | `make pnr-small` (its synthesis step) |
 
-Every figure above comes from one run of `make synth` on the final RTL, with
-the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
-clock at the registers. Every unit meets the clock alone, with ideal clocks
-too. With ideal clocks the whole large build misses on the path from the
-pool's decode read register into the sequencer's first-touch flags, and the
-whole small build on the bit deinterleaver's path from its configuration
-register into the parity row store's staging word.
-Before the RAM wrappers kept their hold registers and write copies only where
-a consumer needs them, the same targets gave 214,060 flops and 598,517 um^2
-for the whole large build and 143,622 flops and 418,669 um^2 for the whole
-small build, so the change took off 53,180 and 18,542 flops.
+The rows of the registers, cell input, demapper and bit deinterleaver, which
+rotated constellations changed, and of the whole large build come from runs of
+their own make targets on the final RTL, and the whole small build's row from
+the synthesis step of `make pnr-small` on the same RTL. The other units' rows
+come from the run of `make synth` of release 1.0, whose RTL for them is
+unchanged. Every run uses the constraints of `syn/mgz.sdc`, in which port
+delays count from a virtual clock at the registers. Every unit meets the clock
+alone, with ideal clocks too. The rotated class doubles the demapper (107,020
+cells and 20,871 flops before it). With ideal clocks the whole large build
+misses on the bit deinterleaver's path from its configuration register into
+the parity row store's staging word, and the whole small build on the path
+from the satellite FIFO's read pointer into its loss counters.
 The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
@@ -227,10 +228,15 @@ stages once its figures are read (`PNR_KEEP_DATABASES=1` keeps them). The
 whole small build needs up to 13 GB of memory, so `make pnr` lays it out
 alone on six cores and then the units three at a time, three threads each.
 
-Slacks are the worst over each corner's paths, in ps. Every figure comes
-from one run of `make pnr` on the final RTL, which passed in 103 minutes on
-six cores of an 8-core machine, beside other work on the other two, and left
-3.4 GB in `build/pnr`. Each row's make target runs that layout alone. "x as
+Slacks are the worst over each corner's paths, in ps. The rows of the
+demapper, the cell input and the whole small build come from runs of their
+own make targets on the final RTL of release 1.1 (two to four threads each,
+side by side with other work). The other rows come from the one run of `make
+pnr` of release 1.0, which passed in 103 minutes on six cores of an 8-core
+machine and left 3.4 GB in `build/pnr`. The register block and the bit
+deinterleaver changed in release 1.1 only in a table-word mask and in the
+rotated table check, and their layouts were not run again. Each row's make
+target runs that layout alone. "x as
 any value" marks a check in which a value that the RTL leaves open (x) could
 take any value (see the known issues).
 
@@ -238,9 +244,9 @@ take any value (see the known issues).
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | output | 12,005 | 0 | 1,466 | 51.6% | +469 / 0 | +80 / 0 | +682 / 0 | +37 / 0 | 0 | 0 | equal | `make pnr-out` |
 | sequencer | 12,844 | 0 | 1,847 | 47.4% | +250 / 0 | +57 / 0 | +585 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
-| cell input | 33,762 | 66 | 18,642 | 47.6% | +542 / 0 | +65 / 0 | +723 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
+| cell input | 33,478 | 66 | 18,673 | 47.5% | +596 / 0 | +67 / 0 | +747 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
 | registers | 105,690 | 72 | 55,503 | 46.6% | +213 / 0 | +60 / 0 | +536 / 0 | +16 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
-| demapper | 116,882 | 0 | 15,830 | 47.0% | +420 / 0 | +72 / 0 | +1,070 / 0 | +31 / 0 | 0 | 0 | equal | `make pnr-demap` |
+| demapper | 248,134 | 0 | 32,893 | 47.4% | +512 / 0 | +66 / 0 | +1,075 / 0 | +28 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
 | BCH decoder | 251,418 | 0 | 29,099 | 29.7% | +353 / 0 | +64 / 0 | +1,098 / 0 | +28 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
 | pool | 167,037 | 414 | 236,992 | 46.1% | +98 / 0 | +40 / 0 | +453 / 0 | +32 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
 | bit deinterleaver | 255,179 | 86 | 55,163 | 47.1% | +398 / 0 | +64 / 0 | +1,072 / 0 | +20 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
