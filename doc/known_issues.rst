@@ -252,7 +252,7 @@ Missed targets
 --------------
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 54,922 flops (``make synth-bitdi``), against a target of
+  design and holds 54,925 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 
@@ -299,22 +299,20 @@ Missed targets
   Every top-level test compiles the design again in its own simulator run.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
-  clocks too (one run of ``make synth`` on the final RTL, README). Every
-  layout run meets it at both corners after routing (README, Layout). With
-  ideal clocks and no repair the whole builds still miss, by 244 ps (large)
-  and 154 ps (small), in the same ``make synth`` run. The small build misses
-  on the bit deinterleaver's path from its configuration register
-  (``cfg_q``) into the parity row store's staging word (``stage_data_q``), a
-  subtract, an add and a shift behind plan bits that fan out to both lanes'
-  writers. The bit deinterleaver alone keeps 105 ps on that path
-  (``make synth-bitdi``), because each lane's sequential parity write has an
-  enable register of its own. The large build misses on the path from the
-  pool's decode read register (``decode_rd_q``) into the sequencer's
-  first-touch flags (``touched_q``), which crosses two units. The
-  whole-build figures move between runs of nearly the same RTL (``make
-  synth-top`` has given -109 ps in the output unit and -363 ps on the bit
-  deinterleaver path), so margins of this size are not firm. At the
-  estimate the pool keeps only 2 ps and the demapper 3 ps.
+  clocks too (README, Synthesis). Every layout run meets it at both corners
+  after routing (README, Layout). With ideal clocks and no repair the whole
+  builds still miss, by 177 ps (large, ``make synth-top``) and 102 ps (small,
+  the synthesis step of ``make pnr-small``). The large build misses on the
+  bit deinterleaver's path from its configuration register (``cfg_q``) into
+  the parity row store's staging word (``stage_data_q``), a subtract, an add
+  and a shift behind plan bits that fan out to both lanes' writers. The bit
+  deinterleaver alone keeps 66 ps on that path (``make synth-bitdi``). The
+  small build misses on the path from the satellite FIFO's read pointer
+  (``rd_binary_q``) into its loss counters (``count_q``), which the cell
+  input alone meets with 170 ps. The whole-build figures move between runs
+  of nearly the same RTL (release 1.0 gave -244 ps and -154 ps on other
+  paths), so margins of this size are not firm. At the estimate the small
+  build keeps only 1 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles
@@ -370,6 +368,13 @@ weaknesses of what the runs prove are these.
   the list and its bound checker asserts so. The sequencer's reads through
   all 256 group numbers leave no x, and its check, like those of the output
   unit and the demapper, compares x strictly.
+- The register block and the bit deinterleaver were not laid out again
+  after release 1.1 changed their table-word mask and rotated table check.
+  Their synthesis was run again and meets the clock (README, Synthesis).
+- The demapper's reference holds x too: its 36-entry output queue reads a
+  RAM wrapper of 36 words by a 6-bit index, which the reference cannot bound,
+  so ``make pnr-demap``'s equivalence takes that read past the end as any
+  value. The queue's pointers wrap at 36.
 - The layout's constraints count port delays from the clock pin of one of
   the block's registers, so they assume that the neighbouring units' clock
   arrives with that register's latency. Skew between units is not modelled.
