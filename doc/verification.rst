@@ -244,22 +244,91 @@ that does not exist (``g_level[0].min_q``). Neither simulator builds it, so
 its row left the table and M49 was drawn in its place (``dv/mutants/draw.sh
 1 megrez-replacement demap``).
 
+Rotated constellations rewrote part of the demapper. Its rounding and
+saturation moved into the scaling module (``mgz_demap_scale.sv``), one
+instance a bit, under new stage names, so the line of M37 is gone from
+``mgz_demap.sv`` and its row left the table. The lines of M05, M22, M36 and
+M49 only moved, and their rows carry the new line numbers. Every other row of
+the demapper, the cell input and the bit deinterleaver still names its line.
+
+The rows M50 to M61 were drawn from the lines that rotated constellations
+added or changed, which ``--since`` takes from ``git diff`` against the
+commit before the feature, six in the demapper's four files, four in the
+cell input's Q pairing (``mgz_cellin_lane_out.sv``) and two in the bit
+deinterleaver's table check:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh --since 98f7d93 6 megrez-rotated demap
+   dv/mutants/draw.sh --since 98f7d93 4 megrez-rotated cellin
+   dv/mutants/draw.sh --since 98f7d93 2 megrez-rotated bitdi
+
+Before this draw, beat kinds, table word addresses and ok flags (``kind``,
+``addr`` and ``_ok``) were added to the words that mark a line as control
+logic. The table check decodes table words by kind and address and keeps its
+verdict in an ok flag, and none of its lines held a word of the earlier list,
+so both of its rows would have been data. Six of the twelve rows are control
+lines. The table was committed before any of them ran.
+
 Every row of these six units was run with
 ``make mutants MUTANT_UNITS="seq demap regs"`` (63 seconds of wall time, two
-mutants at a time) and ``make mutants MUTANT_UNITS="pool bch bitdi"``. Every
-mutant that survived its bench was proved equivalent, and none of these units
-has a waiver.
+mutants at a time) and ``make mutants MUTANT_UNITS="pool bch bitdi"``. After
+rotated constellations, every row of the demapper, the cell input and the bit
+deinterleaver was run again with ``make mutants MUTANT_UNITS="demap cellin
+bitdi" MUTANT_JOBS=2``, which took about ten minutes at a load average of
+about 16. It killed 20 mutants and left M52, M58 and M61, which were then
+proved equivalent, and the four rows proved before were not run. Every
+mutant that survived its bench was proved equivalent, and none of these
+units has a waiver.
 
 ==================  ====  ======  =================  ======  =================
 unit                rows  killed  proved equivalent  waived  test
 ==================  ====  ======  =================  ======  =================
 sequencer           4     4       none               none    ``sim-decoder``
-demapper            4     4       none               none    ``sim-inpath``
+demapper            9     8       M52                none    ``sim-inpath``
+cell input          11    8       M07, M19, M58      none    ``sim-cellin``
 register block      5     5       none               none    ``sim-regs``
 pool                5     5       none               none    ``sim-poolout``
 BCH decoder         5     3       M21, M26           none    ``sim-bch``
-bit deinterleaver   5     3       M47, M48           none    ``sim-inpath``
+bit deinterleaver   7     4       M47, M48, M61      none    ``sim-inpath``
 ==================  ====  ======  =================  ======  =================
+
+The rows of rotated constellations and the run that first failed in each
+test are below. The input-path bench runs its scenarios in the order of
+``INPATH_RUNS``, the rotated ones last, and stops at the first failing run.
+The cell-input bench runs its large build first.
+
+======  =============================  =======  ===========================
+mutant  fault                          class    verdict
+======  =============================  =======  ===========================
+M50     output queue pops when empty   control  killed, ``qpsk_seq`` seed 1
+M51     class 2 cell flag on non-cell  control  killed, ``rot_short`` seed 45
+        beats
+M52     scaling weight loaded while    control  proved equivalent
+        valid or the bit is in use
+M53     own-term ones of the lower     data     killed, ``rot_lanes`` seed 49
+        slots one less
+M54     rotated class flag inverted    data     killed, ``qpsk_seq`` seed 1
+M55     constant multiples take a      data     killed, ``rot_short`` seed 45
+        negative power wherever the
+        rest is not 3 (mod 4)
+M56     Q pairing flushes whenever     control  killed,
+        the FIFO has room                       ``sat_single_frame``
+M57     lane beat taken when offered   control  killed,
+        or when ready                           ``sat_single_frame``
+M58     rotated flag set by reset      data     proved equivalent
+M59     rotated flag taken from every  data     killed,
+        table word but word 0                   ``mem_descriptor_frames``
+M60     basis word 4 taken from any    control  killed, ``rot_short`` seed 45
+        beat but a table word
+M61     BITS 8 limit cast to 11 bits   data     proved equivalent
+======  =============================  =======  ===========================
+
+M53 changes the constant that completes a negation in the class 2 metric,
+so every metric of the lower slots is off by 2. Only the run of
+``rot_lanes`` with seed 49 caught it, with 34 LLRs and chunks one step off,
+after the other rotated runs before it had passed. A rerun of that run on a
+copy with the mutant confirmed the failure.
 
 The sequencer's M33, M34 and M35 and the register block's M42 stop frames or
 accesses from completing, and the bench's cycle watchdog fails them. The
@@ -315,9 +384,42 @@ only registers without an asynchronous reset into inputs. The reset values are
 the same text in both copies and lie outside the mutated line, so this does
 not hide a difference.
 
-======  ======================  ==================  ===========  ============
+The demapper's scaling module (``mgz_demap_scale``) has no reset. It reads
+each stage's inputs with the demapper's valid flags, which form a shift
+register, and the use flag of its bit at two stages, which the demapper
+takes from each beat's own stage configuration. The miter of M52 drives both
+copies in the same way, from a shift register of free valid flags and a use
+flag that travels with its beat, and leaves the metrics, weight and shift
+free. Its helper invariants state that a stage of the copies may differ only
+while the beat in it leaves the bit unused. That the demapper drives the
+module so is read off ``mgz_demap.sv`` and not proved. The proof covers the
+wide instances (34-bit metrics) and the narrow ones (18 bits).
+
+The miter of M58 holds two copies of the cell input's output stage
+(``mgz_cellin_lane_out``). The mutant sets the rotated flag at reset, and the
+first beat that the lane hands on after a reset clears it unless that beat is
+a cell. The miter assumes that the lane sends no cell during a reset, or after
+it before a beat of another kind, which is the lanes' order of beats. The copy
+that is not mutated would pass such a cell straight on to the demapper port,
+where the cell input's bound checker fails it (``lane_beats_in_order``) in
+every simulation, but the lanes' order itself is not proved. Without the
+assumption a bounded run of the miter finds a trace whose outputs differ.
+
+The miter of M61 is built as that of the column-row unit, from the whole bit
+deinterleaver (``mgz_bitdi``) with its planner, natural-order path,
+column-row and parity units and output queue cut out (``read_slang
+--blackboxed-module``), so the proof covers one cycle of its own logic from
+any common state. The mutant casts the largest basis reach of 256-QAM
+(``2047 / 15``, that is 136) to 11 bits instead of 13, and 136 fits in both.
+
+Each new miter was also run on a mutant that is not equivalent (M56 for the
+output stage, a changed rounding and an inverted weight enable for the
+scaling module, and a reach of ``2047 / 14`` for the bit deinterleaver), and
+none of those proofs passed.
+
+======  ======================  ==================  ===========  ==============
 mutant  miter                   cut blocks          engine       builds
-======  ======================  ==================  ===========  ============
+======  ======================  ==================  ===========  ==============
 M07     satellite lane          none                k-induction  two streams
 M19     satellite lane          none                k-induction  two streams
 M21     ``mgz_bch``             syndromes, key      k-induction  large, small
@@ -329,7 +431,15 @@ M47     parity row store        wait queue, both    k-induction  12 and 1 LLRs
 M48     column-row unit         geometry check,     one cycle    one for both
                                 boundary store      from shared
                                                     state
-======  ======================  ==================  ===========  ============
+M52     scaling module          none                k-induction  wide and
+                                                                 narrow bits
+M58     cell input output       none                k-induction  memory and
+        stage                                                    satellite lane
+M61     bit deinterleaver       planner, natural    one cycle    one for both
+                                path, column-row    from shared
+                                and parity units,   state
+                                output queue
+======  ======================  ==================  ===========  ==============
 
 Every proof has a limit of 300 seconds in its ``.sby`` file, and a proof that
 reaches it fails. On the shared 8-core machine at a load average of about
@@ -338,6 +448,8 @@ its slowest proof (M26 in the large build) 34 seconds. At a load average of
 about 20 the whole run, ``fail_read`` included, took 24 seconds. With M47 and
 M48 added, the whole run took 123 seconds at a load average of about 20, the
 slowest proofs being M26 in the large build (30 seconds) and M48 (25 seconds).
+With M52, M58 and M61 added, it took 124 seconds at a load average of about
+14, the slowest proof being M26 in the large build (26 seconds).
 
 Cover points
 ------------
@@ -394,7 +506,10 @@ of each test: ``mem_qpsk``, ``bypass``, ``error_irq``, ``frame_errors``,
 ``regs_access``, ``reset_core_traffic``, ``reset_core_reads`` and
 ``reset_sat_traffic``, with ``sat_drop_unmapped``, whose satellite frame reaches an invalid
 code-slot header through a valid MODCOD map entry, where the UNMAPPED frame
-of ``stats`` has no map entry. A top-level test's data and verdict are kept until
+of ``stats`` has no map entry. ``rotated_count`` (decoded, CELL_COUNT and
+CELL_READ records) and ``rotated_sat`` (TABLE records) reach the four bins of
+``cp_rotated``. Both run short frames only, and each test of the set adds its
+run to the coverage step's CPU time on the two cores of CI. A top-level test's data and verdict are kept until
 the build or the vectors change, so the ``mem_qpsk`` run of ``make
 test-verilator`` serves both targets. The report gives the lines and branches hit in
 each RTL folder and in total against the target of 90%, every exclusion with
@@ -402,7 +517,9 @@ its reason, every cover point of the table above with its count, and the
 result of each run. Points in the testbench are not counted. Exclusions and
 their reasons are kept in ``dv/coverage/exclusions.txt``, which the report
 reads. A line is hit when any block that contains it ran, and a branch is
-one arm of an ``if`` or a ``case`` item.
+one arm of an ``if`` or a ``case`` item. The report also lists the figures of
+the files named in ``COV_FILES`` one by one, with every line and branch of
+them that no run hit.
 
 The figures below come from the data of the ``make coverage`` step of the
 two-core run of ``.ci/run`` described above, which judged 854 unit-bench
@@ -437,6 +554,33 @@ total     4593/4619 99.4%     1490/1504 99.1%
 
 The lines and branches left unhit were not examined one by one for whether
 any input can reach them.
+
+The files of rotated constellations were measured on the unit benches alone,
+with the data of ``make test-inpath`` (40 runs) and ``make test-cellin``
+(65 tests in both builds), all passing, merged and read by the report with
+these files in ``COV_FILES``:
+
+=================================  ==================  ==================
+file                               lines               branches
+=================================  ==================  ==================
+``demap/mgz_demap.sv``             156/156 100.0%      64/64 100.0%
+``demap/mgz_demap_rotated.sv``     418/435 96.1%       60/66 90.9%
+``demap/mgz_demap_scale.sv``       63/63 100.0%        28/28 100.0%
+``demap/mgz_demap_queue.sv``       24/24 100.0%        20/20 100.0%
+``cellin/mgz_cellin_lane_out.sv``  108/108 100.0%      38/38 100.0%
+``bitdi/mgz_bitdi.sv``             194/194 100.0%      54/54 100.0%
+=================================  ==================  ==================
+
+Every line and branch of ``mgz_demap_rotated.sv`` that these runs left unhit
+lies in a function arm that ends in a ``return``: the first two arms of
+``half_code`` and the upper arms of ``half_product``, ``scaled_term``,
+``key_parts``, ``weigh_piece`` and ``multiple_terms``. These arms run, since
+each function's body is counted more often than its other arm, by the calls
+that took the early one. Verilator 5.052 counts no arm whose body ends in a
+``return`` inside a function, and a small test module showed a count of 0
+for such an arm that ran. They stay in the figures, since they are not
+unreachable. The function ``sum_of`` of the same file is never called, so
+its lines are excluded (``dv/coverage/exclusions.txt``).
 
 The run fails when a bench or a test fails and is not listed in
 :doc:`known_issues`, when a figure is below its target or a cover point is
