@@ -139,6 +139,8 @@ a top-level test in the large build.
 | cells refused at the demapper input inside a frame, every modulation on both lanes | none | none in either build | `make test-top-input_rate` |
 | cells refused at the bit deinterleaver input inside a frame, same run | none | none in either build | `make test-top-input_rate` |
 | cells refused at the demapper and bit deinterleaver inputs, nine back-to-back memory frames with column-row frames behind frames still being read; gap between frames, and the first cell of a frame held by the stream's slot quota after room returns | none; 65 header and table cycles between frames | none in either build; gaps of 65 to 71 cycles over 8 frames large, 65 cycles over 4 frames small, whose other 4 are held by the quota and start 89 cycles after room returns, within the test's bound of 93 (see the known issues) | `make test-top-input_rate_memory` |
+| cells refused at the demapper input inside a frame, rotated frames of every size on the memory lane while the satellite lane is busy | none | none in either build | `make test-top-input_rate_rotated` |
+| rotated raw bit metrics of the model by the row and column method against every point's full metric, random and extreme cells, weights and bases | equal bit for bit | equal | `make model-test` |
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames, column-row frames back to back | none | none | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
