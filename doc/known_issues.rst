@@ -15,7 +15,7 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are equivalent
-to the design, so no test can catch them. ``make mutants-equiv`` proves six
+to the design, so no test can catch them. ``make mutants-equiv`` proves nine
 of them, and ``make mutants`` does not run those rows. M30 is waived and
 survives ``make mutants``.
 
@@ -57,11 +57,26 @@ survives ``make mutants``.
   The miter cuts out the geometry check and the boundary store, whose inputs
   it compares in every cycle, and reads both copies with synchronous resets
   (:doc:`verification`).
+- ``mutant M52``: proved equivalent by ``make mutants-equiv``. The demapper's
+  scaling stage loads its weight while the bit is unused as well, and an
+  unused bit's output is forced to zero. The miter assumes that the
+  demapper drives the stage's valid flags and use flags as
+  ``mgz_demap.sv`` does, which is read off that file and not proved.
+- ``mutant M58``: proved equivalent by ``make mutants-equiv`` under an
+  assumption. The mutant sets the output stage's rotated flag at reset, and
+  the first beat after a reset clears it unless that beat is a cell. The
+  miter assumes that no cell comes before a header after a reset, which the
+  cell input's bound checker asserts in every simulation
+  (``lane_beats_in_order``) but no proof covers.
+- ``mutant M61``: proved equivalent by ``make mutants-equiv`` for one cycle
+  of the bit deinterleaver's own logic from any common state. The largest
+  basis reach of 256-QAM (136) fits the mutant's 11 bits as well as 13.
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
 
-No mutant of the sequencer, the demapper or the register block survives
-(``make mutants MUTANT_UNITS="seq demap regs"``, 13 of 13 killed).
+No mutant of the sequencer or the register block survives, and of the
+demapper only M52, which is proved equivalent (``make mutants
+MUTANT_UNITS=demap`` on the final RTL: 8 killed, M52 left to its proof).
 
 One mutant (M30) is waived on a written argument. The proofs are SymbiYosys
 miters, not eqy or mcy runs, because eqy matches the two designs' state and
@@ -74,8 +89,8 @@ the mutated line leaves alone. Property-directed reachability on the
 satellite lane took 228 seconds for M07 and over 10 minutes for M19 on a
 loaded machine, so those miters carry helper invariants and are proved by
 k-induction as well.
-Each mutated line of M07, M19, M21, M26, M47 and M48 is redundant logic, and
-none is removed to make its row disappear.
+Each mutated line of M07, M19, M21, M26, M47, M48, M52, M58 and M61 is
+redundant logic, and none is removed to make its row disappear.
 
 Weaknesses
 ----------
