@@ -93,11 +93,49 @@ with each step's exit code, wall time and CPU time.
 
 Within the steps the work is spread over the cores that ``nproc`` reports.
 ``make test`` makes the builds and vector sets that its suites share with
-``make -j`` first, then runs the suites side by side (``TEST_JOBS``). The
-top-level tests run ``TB_JOBS`` at a time, one simulator thread each, and
-``make mutants`` runs ``MUTANT_JOBS`` mutants at a time, each test stopping
-at its first failing run. The input-path bench runs its scenarios
-``INPATH_JOBS`` at a time. The runner prints each suite's wall and CPU time.
+``make -j`` first, then runs the suites side by side (``TEST_JOBS``). Each
+top-level target runs its tests in the simulator as one batch, which
+compiles the design once for the tests that share their build options and
+then runs every test from that build as a process of its own, ``TB_JOBS`` at
+a time with one simulator thread each (``tools/README.rst``). Each test keeps
+its own seed, random start state, log, time limit (``TB_TIMEOUT``) and
+verdict, and a test that the batch leaves without an exit code fails. The
+``powerup`` tests, whose start state comes from their own seed, get a
+compile each, and ``modes_parity``, whose parity checker reads the test's
+own dumps while it runs, runs alone after the batch. ``make mutants`` runs
+``MUTANT_JOBS`` mutants at a time, each test stopping at its first failing
+run. The input-path bench runs its scenarios ``INPATH_JOBS`` at a time. The
+runner prints each suite's wall and CPU time.
+
+The batch was measured with ``make test-top`` and ``make test-top-large`` on
+the tree before it (a process a test) and on the tree with it, both trees
+side by side so that both saw the same load: once on the whole shared
+8-core machine with ``TB_JOBS=1``, and once with each tree confined to two
+cores of its own (``taskset``) with ``TB_JOBS=2``, as in CI. All 50 tests of
+each build passed in every run, and every log held the same lines (the same
+seeds, checks and cycles).
+
+=========================  ================================  ================================
+CPU time                   8 cores, ``TB_JOBS=1``            2 cores each, ``TB_JOBS=2``
+                           (process a test, batch)           (process a test, batch)
+=========================  ================================  ================================
+``make test-top``          1,246 s, 838 s                    1,056 s, 897 s
+``make test-top-large``    1,738 s, 1,122 s                  1,467 s, 1,487 s
+=========================  ================================  ================================
+
+With free cores, a test run as a process of its own took more CPU time than
+its single simulator thread, so the batch saved most there. Confined to two
+cores, as in CI, the batch saved 15% in the small build and nothing
+measurable in the large one. There a compile took about 2.6 s of CPU time
+(five short tests of the small build on one core took 13.6 s as processes
+and 3.1 s as a batch), and the batch's own processes also take CPU time
+while it lasts (51 s, its compiles included, in the first 642 s of a
+small-build batch). On the whole machine, five short tests took 23 s of CPU
+time as a batch in the large build against 8 s in the small one, so in the
+large build the saved compiles are a smaller share. CPU times on that
+machine varied by half between runs of the same tree (691 s and 1,029 s for
+``make test-top`` a process a test, ``TB_JOBS=3``, run one after the other),
+so only runs side by side are compared here.
 
 Every Verilator model is compiled from one C++ file for each piece of
 Verilator's output (``--output-groups 0``), with its large functions split
@@ -106,8 +144,9 @@ the cores. Given build jobs, Verilator otherwise merges the pieces into one
 file a job, and one such file of the decoder bench took over 20 minutes.
 Every unit bench is built once, with coverage and its C++ at ``-O0``, and
 the same build serves ``make test`` and ``make coverage``. The decoder bench,
-whose throughput runs are long, compiles the fast-path part of its model at
-``-O1`` and the rest without optimization. ``make test-verilator`` builds
+whose throughput runs are long, and the input-path bench, whose scenarios
+run for seconds each, compile the fast-path part of their models at ``-O1``
+and the rest without optimization. ``make test-verilator`` builds
 the small top under Verilator with coverage and its C++ at ``-O0``, and runs
 ``mem_qpsk`` on it, so the testbench keeps building and running in Verilator
 as well as in the project's simulator. ``make coverage`` reuses that build
@@ -127,6 +166,20 @@ throughput run (hazard)     105 s                 45 s
 
 Without optimization the same runs took 95 s and 446 s.
 
+The input-path bench's two builds were measured with ``make test-inpath``,
+side by side on the shared machine, one scenario at a time each
+(``INPATH_JOBS=1``). The scenario runs include the reference vectors that
+``inpath_ref.py`` writes for each. Both builds passed the same 32 scenarios
+with the same logs apart from their timing lines, and their coverage data
+files were identical byte for byte.
+
+=====================  ==============  ===================
+input-path bench       ``-O0``         ``-O1`` fast path
+=====================  ==============  ===================
+build, CPU             99 s            141 s
+32 scenarios, CPU      447 s           140 s
+=====================  ==============  ===================
+
 The top-level coverage model of ``make test-verilator``, split, took 574 s
 of wall time and 877 s of CPU time on two otherwise idle cores. Merged, as
 before, it took 941 s of CPU time on cores shared with other work, so the
@@ -137,54 +190,64 @@ after 30 minutes on two cores that nothing else used, with 79 of its 118
 files compiled and one of them alone past 11 minutes of CPU time, so that
 model stays at ``-O0``.
 
-``.ci/run`` was timed on a clean clone with an empty ``HOME`` and
-``CI=true``, confined to two cores of an 8-core machine (``taskset``) while
-``make pnr`` used the other six, up to 13 GB of the 23 GB of memory with it.
-It passed in 4,477 s (74.6 minutes) from its start, within the CI limit of
-80 minutes and far from the aim of 30. Its steps, from the vector sets on,
-took 4,469 s of it. The packages it installs were already present on that
-machine, so their installation took 8 s, and on a new machine it takes
-longer. A later run of the same steps on eight cores, on the tree with the
-test runner's last change, passed in 1,351 s. The two-core run's steps took:
+``.ci/run`` was timed twice on a clean clone with an empty ``HOME`` and
+``CI=true``, confined to two cores of the shared 8-core machine
+(``taskset``). The first run, on the tree before the simulator batch and the
+input-path bench's ``-O1``, was made while ``make pnr`` used the other six
+cores, up to 13 GB of the 23 GB of memory with it. It passed in 4,477 s
+(74.6 minutes) from its start, within the CI limit of 80 minutes and far
+from the aim of 30. The second run, on the tree with both changes, was made
+while other work kept the machine's load average between about 6 and 18. It
+passed in 5,408 s (90.1 minutes), above the limit. In both runs the
+installation of packages took about 8 s, because they were already present,
+and on a new machine it takes longer. A later run of the first run's steps
+on eight cores, on the tree with the test runner's last change, passed in
+1,351 s. The steps took:
 
-========================  ==========  ==========
-step                      wall        CPU
-========================  ==========  ==========
-``make test-vectors``     234 s       440 s
-``make elab``             31 s        6 s
-``make mutants-equiv``    361 s       81 s
-``make lint``             518 s       114 s
-``make mutants``          530 s       369 s
-``make formal``           1,312 s     465 s
-``make test-verilator``   2,264 s     1,129 s
-``make test``             4,121 s     4,843 s
-``make coverage``         4,235 s     1,266 s
-========================  ==========  ==========
+========================  ==================  ==================
+step                      first run           second run
+                          (wall, CPU)         (wall, CPU)
+========================  ==================  ==================
+``make test-vectors``     234 s, 440 s        281 s, 532 s
+``make elab``             31 s, 6 s           36 s, 7 s
+``make mutants-equiv``    361 s, 81 s         474 s, 106 s
+``make lint``             518 s, 114 s        641 s, 142 s
+``make mutants``          530 s, 369 s        675 s, 476 s
+``make formal``           1,312 s, 465 s      1,528 s, 527 s
+``make test-verilator``   2,264 s, 1,129 s    2,538 s, 1,288 s
+``make test``             4,121 s, 4,843 s    4,933 s, 5,590 s
+``make coverage``         4,235 s, 1,266 s    5,119 s, 1,852 s
+========================  ==================  ==================
 
-Together they used 8,713 s of CPU time, so two cores can finish no sooner
-than about 73 minutes, and the run is bound by its CPU time, not by the
-order of its steps. Within ``make test`` the shared builds took 1,384 s of
-CPU time and the suites the rest, most of it in the top-level tests in the
-simulator:
+Together the steps used 8,713 s of CPU time in the first run and 10,520 s
+in the second, so two cores can finish no sooner than about 73 and 88
+minutes, and the run is bound by its CPU time, not by the order of its
+steps. The steps that neither change touches took 13% to 46% more CPU time
+in the second run than in the first, so the CPU time of the same work grew
+with the machine's load, and the two runs' totals do not measure the
+changes. The side-by-side measurements above do. Within ``make test`` the
+shared builds took 1,384 s and 1,597 s of CPU time and the suites the rest,
+most of it in the top-level tests in the simulator:
 
-==============================  ==========
-suite                           CPU
-==============================  ==========
-``test-top-large``              1,473 s
-``test-top``                    1,103 s
-``test-inpath``                 343 s
-``test-top-macros-large``       109 s
-``test-top-macros``             82 s
-``test-decoder-issue``          150 s
-``test-decoder-hazard``         83 s
-``model-test``                  46 s
-the other eight suites          71 s
-==============================  ==========
+==============================  ==========  ==========
+suite, CPU                      first run   second run
+==============================  ==========  ==========
+``test-top-large``              1,473 s     1,855 s
+``test-top``                    1,103 s     1,165 s
+``test-inpath``                 343 s       145 s
+``test-top-macros-large``       109 s       199 s
+``test-top-macros``             82 s        159 s
+``test-decoder-issue``          150 s       221 s
+``test-decoder-hazard``         83 s        98 s
+``model-test``                  46 s        62 s
+the other eight suites          71 s        88 s
+==============================  ==========  ==========
 
 ``make test-verilator`` builds the top-level coverage model and runs
 ``mem_qpsk`` on it, and ``make coverage`` runs the other 12 tests of its set
 on that model and writes the report, so the Verilator top-level model, its
-13 tests and the coverage report take 2,395 s.
+13 tests and the coverage report take 2,395 s in the first run and 3,140 s
+in the second.
 
 Mutants
 -------
@@ -364,13 +427,13 @@ reads. A line is hit when any block that contains it ran, and a branch is
 one arm of an ``if`` or a ``case`` item.
 
 The figures below come from the data of the ``make coverage`` step of the
-two-core run of ``.ci/run`` described above, which judged 854 unit-bench
-checks from ``make test`` and took the 13 top-level tests of the set
-(``mem_qpsk`` from ``make test-verilator``, 12 run by coverage), all
+first two-core run of ``.ci/run`` described above, which judged 854
+unit-bench checks from ``make test`` and took the 13 top-level tests of the
+set (``mem_qpsk`` from ``make test-verilator``, 12 run by coverage), all
 passing. The figures are the report that ``make coverage-report`` writes
-from that data with the current exclusions, and the eight-core run gave the
-same figures. Every
-cover point of the table above was hit (``cp_error.cell_count`` and
+from that data with the current exclusions, and the eight-core run and the
+second two-core run, with the same checks and tests, gave the same figures.
+Every cover point of the table above was hit (``cp_error.cell_count`` and
 ``cp_error.code_invalid`` 3 times each by ``frame_errors``, and
 ``c_core_reset_busy`` once by ``reset_core_reads``). The bound checkers and
 the macro simulation models are excluded whole, and so are the functions
