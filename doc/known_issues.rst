@@ -304,14 +304,16 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: ``.ci/run`` passed in 74.6 minutes on a clean clone confined to
-  two cores with an empty home directory, within the CI limit of 80 minutes but
-  far from the aim of 30 (:doc:`verification`). The run is bound by its
-  CPU time, 8,713 s, of which the top-level tests of both builds in the
-  simulator take 2,767 s, the Verilator top-level model with its 13
-  coverage tests and the coverage report 2,395 s and the shared builds of
-  ``make test`` 1,384 s.
-  Every top-level test compiles the design again in its own simulator run.
+- CI time: the limit of 80 minutes on two cores is not shown to hold. Before
+  the rotated tests joined, ``.ci/run`` on a clean clone confined to two
+  cores with an empty home directory passed in 90.1 minutes, with 10,520 s
+  of CPU, on a machine whose other six cores ran layout and simulations
+  (load average 6 to 18); release 1.0 had passed in 74.6 minutes with
+  8,713 s. The rotated tests add about ten top-level tests a build and eight
+  input-path scenarios. The figures of the final tree are in
+  :doc:`verification`. The aim of 30 minutes is far off. The top-level tests
+  of each build now compile once, and the input-path bench runs at -O1, but
+  on two cores the batch saved little CPU.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
