@@ -342,7 +342,7 @@ bitdi" MUTANT_JOBS=2``, which took about ten minutes at a load average of
 about 16. It killed 20 mutants and left M52, M58 and M61, which were then
 proved equivalent, and the four rows proved before were not run. That run
 was on an earlier form of the rotated demapper, which was then split into
-its minima module and package without a change of logic. Rows M22, M49,
+its minima module and package. Rows M22, M49,
 M51 and M54 moved by one line, M53 to its line in the split file and M55
 into the package's sum function (``mgz_demap_pkg.sv``), and ``make mutants
 MUTANT_UNITS=demap`` on the final RTL killed all eight demapper rows that it
