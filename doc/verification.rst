@@ -521,8 +521,9 @@ one arm of an ``if`` or a ``case`` item. The report also lists the figures of
 the files named in ``COV_FILES`` one by one, with every line and branch of
 them that no run hit.
 
-The figures below come from the data of the ``make coverage`` step of the
-two-core run of ``.ci/run`` described above, which judged 854 unit-bench
+Before rotated constellations, the figures below came from the data of the
+``make coverage`` step of the two-core run of ``.ci/run`` described above,
+which judged 854 unit-bench
 checks from ``make test`` and took the 13 top-level tests of the set
 (``mem_qpsk`` from ``make test-verilator``, 12 run by coverage), all
 passing. The figures are the report that ``make coverage-report`` writes
@@ -555,10 +556,35 @@ total     4593/4619 99.4%     1490/1504 99.1%
 The lines and branches left unhit were not examined one by one for whether
 any input can reach them.
 
-The files of rotated constellations were measured on the unit benches alone,
-with the data of ``make test-inpath`` (40 runs) and ``make test-cellin``
-(65 tests in both builds), all passing, merged and read by the report with
-these files in ``COV_FILES``:
+After rotated constellations, ``make coverage`` was run once on its own,
+not in ``.ci/run``, with at most two jobs (``TEST_JOBS=1 INPATH_JOBS=2
+COV_TOP_JOBS=2``) on the shared 8-core machine at a load average of 11 to 25.
+It judged 876 unit-bench checks and the 15 top-level tests of the set, all
+passing, took 3,700 seconds of wall time and passed. Every cover point of the
+table above was hit, ``cp_rotated`` with 8 decoded, 2 TABLE, 1 CELL_READ and
+3 CELL_COUNT records. On its Verilator model ``rotated_count`` ran for 88
+seconds and ``rotated_sat`` for 119, against 1,852 seconds for the other 13
+tests together.
+
+========  ==================  ==================
+folder    lines               branches
+========  ==================  ==================
+bch       392/394 99.5%       140/140 100.0%
+bitdi     1275/1283 99.4%     400/404 99.0%
+cellin    809/821 98.5%       251/258 97.3%
+common    100/100 100.0%      52/52 100.0%
+demap     661/678 97.5%       172/178 96.6%
+ldpc      300/300 100.0%      94/94 100.0%
+out       239/239 100.0%      79/80 98.8%
+pool      373/373 100.0%      166/166 100.0%
+regs      524/524 100.0%      112/112 100.0%
+seq       457/461 99.1%       134/136 98.5%
+total     5130/5173 99.2%     1600/1620 98.8%
+========  ==================  ==================
+
+The report lists the files of rotated constellations one by one
+(``COV_FILES``). The unit benches alone, ``make test-inpath`` and ``make
+test-cellin`` merged, give the same figures for them:
 
 =================================  ==================  ==================
 file                               lines               branches
