@@ -674,8 +674,12 @@ each function's body is counted more often than its other arm, by the calls
 that took the early one. Verilator 5.052 counts no arm whose body ends in a
 ``return`` inside a function, and a small test module showed a count of 0
 for such an arm that ran. They stay in the figures, since they are not
-unreachable. The function ``sum_of`` of the same file is never called, so
-its lines are excluded (``dv/coverage/exclusions.txt``).
+unreachable. These figures were taken on an earlier form of the rotated
+demapper, before its minimum trees and sum functions moved into
+``mgz_demap_minima.sv`` and ``mgz_demap_pkg.sv``. An uncalled function of that
+form was excluded then, and the final form has no such function, so the
+exclusion was taken out again. The figures of the final RTL are those of the
+final CI run, where it finished.
 
 The run fails when a bench or a test fails and is not listed in
 :doc:`known_issues`, when a figure is below its target or a cover point is
