@@ -282,7 +282,7 @@ the other eight suites          71 s        88 s
 ==============================  ==========  ==========
 
 ``make test-verilator`` builds the top-level coverage model and runs
-``mem_qpsk`` on it, and ``make coverage`` runs the other 12 tests of its set
+``mem_qpsk`` on it, and ``make coverage`` runs the other 14 tests of its set
 on that model and writes the report, so the Verilator top-level model, its
 13 tests and the coverage report take 2,395 s in the first run and 3,140 s
 in the second.
