@@ -350,8 +350,9 @@ Missed targets
 Layout
 ------
 
-Every run of ``make pnr`` passes its criteria (README, Layout), in one run
-of ``make pnr`` on the final RTL. The settings that some runs needed and the
+Every layout run in the README passes its criteria (README, Layout), apart
+from the equivalence check of the whole small build on the final RTL (below),
+which has no verdict yet. The settings that some runs needed and the
 weaknesses of what the runs prove are these.
 
 - Whole small build (``make pnr-small``): it passes only at 35% utilization
