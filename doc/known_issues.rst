@@ -350,9 +350,7 @@ Missed targets
 Layout
 ------
 
-Every layout run in the README passes its criteria (README, Layout), apart
-from the equivalence check of the whole small build on the final RTL (below),
-which has no verdict yet. The settings that some runs needed and the
+Every layout run in the README passes its criteria (README, Layout). The settings that some runs needed and the
 weaknesses of what the runs prove are these.
 
 - Whole small build (``make pnr-small``): it passes only at 35% utilization
@@ -386,11 +384,6 @@ weaknesses of what the runs prove are these.
   the list and its bound checker asserts so. The sequencer's reads through
   all 256 group numbers leave no x, and its check, like those of the output
   unit and the demapper, compares x strictly.
-- Whole small build (``make pnr-small``) on the final RTL: the layout met
-  every criterion (every net routed, no DRC violation, no negative slack at
-  either corner), but its equivalence check of the routed netlist against
-  the RTL had been running for over ten minutes at hand-in and has no
-  verdict. Release 1.0's run of the same target proved its netlist equal.
 - The register block and the bit deinterleaver were not laid out again
   after release 1.1 changed their table-word mask and rotated table check.
   Their synthesis was run again and meets the clock (README, Synthesis).

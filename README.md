@@ -253,7 +253,7 @@ take any value (see the known issues).
 | pool | 167,037 | 414 | 236,992 | 46.1% | +98 / 0 | +40 / 0 | +453 / 0 | +32 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
 | bit deinterleaver | 255,179 | 86 | 55,163 | 47.1% | +398 / 0 | +64 / 0 | +1,072 / 0 | +20 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
-| whole small build | 1,242,288 | 989 | 456,464 | 37.0% | +217 / 0 | +39 / 0 | +751 / 0 | +7 / 0 | 0 | 0 | not finished (see the known issues) | `make pnr-small` |
+| whole small build | 1,242,288 | 989 | 456,464 | 37.0% | +217 / 0 | +39 / 0 | +751 / 0 | +7 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Iterations the core leaves
 
