@@ -80,7 +80,10 @@ INPATH_RUNS := \
   rot_lanes:49:+ready=55+hold=3000+gap=15 \
   rot_table_error:50:+ready=80+hold=5000 \
   rot_reset_mid:51:+no_stall=1 \
-  rot_reset_mid:52:+ready=60+hold=3000+gap=10
+  rot_reset_mid:52:+ready=60+hold=3000+gap=10 \
+  rot_shift_ends:53:+no_stall=1 \
+  rot_shift_ends:54:+ready=60+hold=3000+gap=10 \
+  rot_scale_max:55:+no_stall=1
 
 # runs that fail today and are listed in the known issues; they run in
 # test-inpath only, so that the mutant runs in the simulator never count a

@@ -394,7 +394,8 @@ class RotatedFrame(Frame):
 
     def __init__(self, rng, lane, subslot, modulation, is_short, k_groups, reorder, basis,
                  bits=None, cells=None, abort_at=None, mode=0, columns=1, twists=None,
-                 demux=None, abort_code=ERR_NONE, noise_scale=None):
+                 demux=None, abort_code=ERR_NONE, noise_scale=None, shift=None,
+                 weight_top=255):
         self.lane = lane
         self.subslot = subslot
         self.is_short = is_short
@@ -428,8 +429,8 @@ class RotatedFrame(Frame):
         cq = np.clip(np.round(cq), -2048, 2047).astype(np.int64)
 
         # independent weights, each zero or full on a share of the cells
-        wi = rng.integers(0, 256, ncells)
-        wq = rng.integers(0, 256, ncells)
+        wi = rng.integers(0, weight_top + 1, ncells)
+        wq = rng.integers(0, weight_top + 1, ncells)
         wi[rng.random(ncells) < 0.1] = 0
         wq[rng.random(ncells) < 0.1] = 0
         wi[rng.random(ncells) < 0.05] = 255
@@ -452,13 +453,16 @@ class RotatedFrame(Frame):
             raw = np.zeros((ncells, self.bits), dtype=np.int64)
         weight = np.full(ncells, self.noise_scale, dtype=np.int64)
         # ties leave many metrics at zero, so the shift follows the others
-        magnitudes = np.abs(raw[raw != 0] * self.noise_scale)
-        typical = (np.median(magnitudes) if magnitudes.size else 0) + 1
-        shift = int(max(0, min(63, np.round(np.log2(typical / 8.0)))))
+        if shift is None:
+            magnitudes = np.abs(raw[raw != 0] * self.noise_scale)
+            typical = (np.median(magnitudes) if magnitudes.size else 0) + 1
+            shift = int(max(0, min(63, np.round(np.log2(typical / 8.0)))))
+        self.shift = shift
+        self.raw = raw
         self.llrs = weigh(raw, weight, shift)
         if rule_ok:
-            self.llrs = model_rotated(ci, cq, wi, wq, self.basis, self.bits, self.noise_scale,
-                                      shift, raw, self.llrs)
+            self.raw, self.llrs = model_rotated(ci, cq, wi, wq, self.basis, self.bits,
+                                                self.noise_scale, shift, raw, self.llrs)
 
         # POINTS and STEP are not used by the class and carry random values
         words = [0] * 64
@@ -492,7 +496,84 @@ def model_rotated(ci, cq, wi, wq, basis, bits, noise_scale, shift, raw, llrs):
                 f"class 2 {name} of cell {cell} bit {bit}: enumeration {ours[cell, bit]}, "
                 f"model {theirs[cell, bit]} (I {ci[cell]} Q {cq[cell]} wI {wi[cell]} "
                 f"wQ {wq[cell]} basis {basis})")
-    return model_llrs
+    return np.asarray(model_raw, dtype=np.int64), model_llrs
+
+
+def singular_basis(bits, sign, column):
+    """Both components on one lattice axis at the range limit, so that a
+    corner cell lies far from the points at the other end on both components,
+    and the other axis's bits tie at zero."""
+    limit = sign * basis_limit(bits)
+    return (0, limit, 0, limit) if column else (limit, 0, limit, 0)
+
+
+def small_basis(rng, bits):
+    """A nonsingular basis of a few units, whose cells near the points keep
+    raw metrics below the clamp at low weights and scales, even at shift 0."""
+    while True:
+        basis = tuple(int(b) for b in rng.integers(-3, 4, 4))
+        u1, u2, v1, v2 = basis
+        if u1 * v2 - u2 * v1 != 0 and basis_in_range(basis, bits):
+            return basis
+
+
+def reach(frame):
+    """Weighting figures of a served class 2 frame, from the model's raw
+    metrics: llrs clamped at +31 and -31, nonzero llrs below the clamp,
+    nonzero products rounded to zero, zero products and the largest product."""
+    p = frame.raw * frame.noise_scale
+    mag = np.abs(p)
+    s = frame.shift
+    r = (mag + (1 << (s - 1))) >> s if s >= 1 else mag
+    return {
+        "clamp_pos": int(((r > LLR_MAX) & (p > 0)).sum()),
+        "clamp_neg": int(((r > LLR_MAX) & (p < 0)).sum()),
+        "below": int(((r >= 1) & (r < LLR_MAX)).sum()),
+        "rounded": int(((p != 0) & (r == 0)).sum()),
+        "zero": int((p == 0).sum()),
+        "top_bits": int(mag.max()).bit_length(),
+        "raw_bits": int(np.abs(frame.raw).max()).bit_length(),
+    }
+
+
+def check_reach(name, frames):
+    """Stops the scenario unless its frames reach the weighting cases they
+    exist for, so that it never passes on frames that miss them."""
+    rotated = [fr for fr in frames if fr.mod_class == 2]
+    if not all(fr.table_ok for fr in rotated):
+        raise AssertionError(f"{name}: a rotated frame is refused")
+    figures = [reach(fr) for fr in rotated]
+    for fr, fig in zip(rotated, figures):
+        print(f"reach subslot {fr.subslot} bits {fr.bits} shift {fr.shift} scale {fr.noise_scale} "
+              f"basis {fr.basis}: " + " ".join(f"{k} {v}" for k, v in fig.items()))
+    sizes = set(ROTATED_BITS.values())
+
+    def need(condition, what):
+        if not condition:
+            raise AssertionError(f"{name}: {what}")
+
+    for fr, fig in zip(rotated, figures):
+        frame = f"subslot {fr.subslot}"
+        if fr.shift == 0:
+            need(fig["clamp_pos"] > 0 and fig["clamp_neg"] > 0, f"{frame} clamps no llr at one end")
+            need(fig["zero"] > 0, f"{frame} has no zero product")
+        if fr.shift == 0 and fr.noise_scale < LLR_MAX:
+            need(fig["below"] >= 100, f"{frame} has few llrs below the clamp at shift 0")
+        if fr.shift == 63:
+            need(fig["rounded"] > 0 and fig["below"] == 0, f"{frame} rounds no product to zero")
+            need(fig["top_bits"] >= 47, f"{frame} has no product of 47 bits or more")
+    if name == "rot_shift_ends":
+        for s in (0, 63):
+            need({fr.bits for fr in rotated if fr.shift == s} == sizes, f"a size misses shift {s}")
+        need(any(fig["top_bits"] >= 49 for fig in figures), "no product reaches 49 bits")
+    elif name == "rot_scale_max":
+        need(all(fr.noise_scale == 0xFFFF for fr in rotated), "a frame below the largest scale")
+        for bits in sizes:
+            own = [fig for fr, fig in zip(rotated, figures) if fr.bits == bits]
+            need(len(own) >= 2, f"fewer than two frames of {bits} bits")
+            need(any(fig["below"] > 0 and fig["clamp_pos"] > 0 and fig["clamp_neg"] > 0
+                     for fig in own), f"no {bits}-bit frame both clamps and keeps llrs")
+        need(any(fig["raw_bits"] >= 33 for fig in figures), "no raw metric reaches 33 bits")
 
 
 def interleave(rng, per_lane, lane_share):
@@ -703,6 +784,51 @@ def scenario(name, rng):
         f.append(Frame(rng, 1, 7, "16apsk", 1, 33, True, stray_basis=True))
         f.append(Frame(rng, 1, 8, "qam256", 1, 36, True))
         f.append(Frame(rng, 1, 9, "8psk", 1, 27, True, stray_basis=True))
+    elif name == "rot_shift_ends":
+        # every size at shift 0 with low scales and weights, so that llrs
+        # fall on both sides of the clamp, and at shift 63 with the largest
+        # products, all of which round to zero
+        f.append(RotatedFrame(rng, 0, 1, "rqpsk", 1, 20, False, small_basis(rng, 2),
+                              noise_scale=1, shift=0, weight_top=4))
+        f.append(RotatedFrame(rng, 0, 2, "rqam16", 1, 30, False, small_basis(rng, 4), mode=1,
+                              columns=8, demux=rng.permutation(8), noise_scale=3, shift=0,
+                              weight_top=3))
+        f.append(RotatedFrame(rng, 0, 3, "rqam64", 1, 36, True, small_basis(rng, 6),
+                              noise_scale=2, shift=0, weight_top=2))
+        f.append(RotatedFrame(rng, 0, 4, "rqam256", 1, 40, False, small_basis(rng, 8), mode=1,
+                              columns=8, twists=rng.integers(0, 2025, 8), noise_scale=1,
+                              shift=0, weight_top=1))
+        f.append(RotatedFrame(rng, 0, 5, "rqpsk", 1, 25, False, singular_basis(2, 1, 0),
+                              noise_scale=0xFFFF, shift=63))
+        f.append(RotatedFrame(rng, 0, 6, "rqam16", 1, 30, False, singular_basis(4, -1, 1),
+                              noise_scale=0xFFFF, shift=63))
+        f.append(RotatedFrame(rng, 0, 7, "rqam64", 1, 36, False, limit_basis(rng, 6), mode=1,
+                              columns=12, twists=rng.integers(0, 1350, 12),
+                              noise_scale=0xFFFF, shift=63))
+        f.append(RotatedFrame(rng, 0, 8, "rqam256", 1, 36, True, singular_basis(8, 1, 0),
+                              noise_scale=0xFFFF, shift=63))
+    elif name == "rot_scale_max":
+        # every size twice at the largest noise scale, once at the usual
+        # shift and once at shift 0 with a singular basis, whose corner cells
+        # give the largest raw metrics of either sign
+        f.append(RotatedFrame(rng, 0, 1, "rqpsk", 1, 20, False, rotation_basis(2),
+                              noise_scale=0xFFFF))
+        f.append(RotatedFrame(rng, 0, 2, "rqam16", 1, 30, False, limit_basis(rng, 4), mode=1,
+                              columns=4, twists=rng.integers(0, 4050, 4),
+                              demux=rng.permutation(4), noise_scale=0xFFFF))
+        f.append(RotatedFrame(rng, 0, 3, "rqam64", 1, 36, True, rotation_basis(6),
+                              noise_scale=0xFFFF))
+        f.append(RotatedFrame(rng, 0, 4, "rqam256", 1, 40, False, limit_basis(rng, 8),
+                              noise_scale=0xFFFF))
+        f.append(RotatedFrame(rng, 0, 5, "rqpsk", 1, 25, False, singular_basis(2, -1, 1),
+                              noise_scale=0xFFFF, shift=0))
+        f.append(RotatedFrame(rng, 0, 6, "rqam16", 1, 30, False, singular_basis(4, 1, 0),
+                              noise_scale=0xFFFF, shift=0))
+        f.append(RotatedFrame(rng, 0, 7, "rqam64", 1, 36, False, singular_basis(6, -1, 0),
+                              mode=1, columns=6, demux=rng.permutation(6),
+                              noise_scale=0xFFFF, shift=0))
+        f.append(RotatedFrame(rng, 0, 8, "rqam256", 1, 40, False, singular_basis(8, 1, 1),
+                              noise_scale=0xFFFF, shift=0))
     elif name == "rot_table_error":
         # a rotated table set on the satellite lane, BITS 3 and 10, and a
         # basis one step outside the range on either component, each ending
@@ -763,6 +889,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     cut = cut_frames(args.scenario, rng)
     frames = scenario(args.scenario, rng)
+    if args.scenario in ("rot_shift_ends", "rot_scale_max"):
+        check_reach(args.scenario, frames)
     chunks, ends = [], []
     table_errors = 0
 
