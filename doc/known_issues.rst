@@ -128,8 +128,7 @@ These do not fail a test today.
 - Rotated frames: the LLRs of a rotated frame that ends with TABLE (a
   satellite frame, BITS other than 2, 4, 6 or 8, or a basis out of range) are
   not specified, and the input-path bench checks only that such a frame ends
-  with TABLE. The bench runs class 2 at neither SHIFT 0 nor 63, and at the
-  largest noise scale in one frame only.
+  with TABLE.
 - Rotated frames: a wrong Q pairing of one cell is usually corrected by the
   decoder, so ``rotated_pairing`` tells the pairing from its faults on bypass
   records. A Q left over from the previous frame changed 3 of its 11

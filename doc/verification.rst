@@ -80,7 +80,29 @@ scenario             seeds   case
 ``rot_lanes``        48, 49  rotated frames among class 0 and 1 frames, both lanes busy
 ``rot_table_error``  50      TABLE for a satellite frame, BITS 3 and 10, a basis one step out
 ``rot_reset_mid``    51, 52  a core reset among the cells of a rotated frame
+``rot_shift_ends``   53, 54  every rotated size at SHIFT 0 with low scales and weights, and at
+                             SHIFT 63 with the largest products
+``rot_scale_max``    55      every rotated size twice at noise scale 65,535, at the usual SHIFT
+                             and at SHIFT 0 with a singular basis
 ===================  ======  ==================================================================
+
+The last two scenarios exist for the ends of the weighting step. At SHIFT 0
+the frames use a basis of a few units, noise scales of 1 to 3 and weights of
+at most 4, apart from the usual shares of 0 and 255 and the corner cells, so
+that their LLRs fall on both sides of the clamp. At SHIFT 63 and at SHIFT 0
+with the largest scale, most frames have a singular basis (both components on
+one lattice axis at the range limit). Its corner cells lie up to 4,095 steps
+from the points on both components, which gives raw metrics of up to 33 bits
+and products of up to 49 bits, and the other axis's bits tie at zero. The
+generator counts, from the model's
+raw metrics, the LLRs clamped at each sign, the nonzero LLRs below the clamp,
+the products rounded to zero and the largest product of every frame, prints
+them in the run's log, and stops the run if a frame misses the case it is
+there for.
+
+The three runs of these scenarios add 15 s of CPU time to ``make
+test-inpath`` with ``INPATH_JOBS=2`` on two cores of the shared machine, where
+the 40 runs before them took 209 s.
 
 Running
 -------
