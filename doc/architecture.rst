@@ -231,11 +231,12 @@ whole, and rounded and saturated as :doc:`datapath` states. The weight is
 channel-state weights are inside its metric. Each bit keeps its own copy of
 the weight, loaded only while the bit is used.
 
-The output queue (``mgz_demap_queue``) holds 36 beats, the 19 of the pipeline
-and 17 more, in flops. The input is ready while fewer than 36 beats are in the
-pipeline and the queue together, so the pipeline always finds room, and a
-refused header or table beat at the bit deinterleaver holds the input after
-the 17 beats beyond those in flight. The queue's pointers wrap at 36.
+The output queue is an instance of the common FIFO (``mgz_fifo``) and holds
+36 beats, the 19 of the pipeline and 17 more, in flops. The input is ready
+while fewer than 36 beats are in the pipeline and the queue together, so the
+pipeline always finds room, and a refused header or table beat at the bit
+deinterleaver holds the input after the 17 beats beyond those in flight. The
+queue's pointers wrap at 36.
 
 Bit deinterleaver
 -----------------

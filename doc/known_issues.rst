@@ -148,9 +148,6 @@ These do not fail a test today.
   demapper moved by up to 150 ps between runs of similar RTL.
 - A satellite frame of a rotated table set takes a pool slot for its whole
   length before it ends with TABLE, as the specification requires.
-- The demapper's output queue (``mgz_demap_queue``) is nearly a copy of the
-  common FIFO, which takes only power-of-two depths, and the queue needs 36
-  entries.
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.

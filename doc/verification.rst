@@ -72,6 +72,14 @@ classes ignore. The LLRs of a rotated frame that the bit deinterleaver refuses
 are not specified, so only the kind, lane and last flag of its beats are
 checked, and the frame must end with TABLE.
 
+The demapper's output queue (36 entries) and the bit deinterleaver's chunk
+queue (16) are both instances of the common FIFO. The FIFO's bound checker
+(``mgz_fifo_chk``) keeps a queue of the words pushed and not yet popped, and
+asserts in every cycle that the head is the oldest of them, that the count
+equals their number, that no push meets a full FIFO without a pop, and that
+each pointer equals its own count of pushes or pops modulo the depth. The
+36-entry queue thus has its wrap from 35 to 0 checked on every pass.
+
 ===================  ======  ==================================================================
 scenario             seeds   case
 ===================  ======  ==================================================================
@@ -350,11 +358,15 @@ runs. Every
 mutant that survived its bench was proved equivalent, and none of these
 units has a waiver.
 
+Once the common FIFO took any depth, the demapper's output queue became an
+instance of it and ``mgz_demap_queue.sv`` was deleted. The line of M50 went
+with that file, so its row left the table.
+
 ==================  ====  ======  =================  ======  =================
 unit                rows  killed  proved equivalent  waived  test
 ==================  ====  ======  =================  ======  =================
 sequencer           4     4       none               none    ``sim-decoder``
-demapper            9     8       M52                none    ``sim-inpath``
+demapper            8     7       M52                none    ``sim-inpath``
 cell input          11    8       M07, M19, M58      none    ``sim-cellin``
 register block      5     5       none               none    ``sim-regs``
 pool                5     5       none               none    ``sim-poolout``
@@ -370,7 +382,6 @@ The cell-input bench runs its large build first.
 ======  =============================  =======  ===========================
 mutant  fault                          class    verdict
 ======  =============================  =======  ===========================
-M50     output queue pops when empty   control  killed, ``qpsk_seq`` seed 1
 M51     class 2 cell flag on non-cell  control  killed, ``rot_short`` seed 45
         beats
 M52     scaling weight loaded while    control  proved equivalent
@@ -661,7 +672,7 @@ file                               lines               branches
 ``demap/mgz_demap.sv``             156/156 100.0%      64/64 100.0%
 ``demap/mgz_demap_rotated.sv``     418/435 96.1%       60/66 90.9%
 ``demap/mgz_demap_scale.sv``       63/63 100.0%        28/28 100.0%
-``demap/mgz_demap_queue.sv``       24/24 100.0%        20/20 100.0%
+``common/mgz_fifo.sv``             24/24 100.0%        20/20 100.0%
 ``cellin/mgz_cellin_lane_out.sv``  108/108 100.0%      38/38 100.0%
 ``bitdi/mgz_bitdi.sv``             194/194 100.0%      54/54 100.0%
 =================================  ==================  ==================
@@ -679,7 +690,9 @@ demapper, before its minimum trees and sum functions moved into
 ``mgz_demap_minima.sv`` and ``mgz_demap_pkg.sv``. An uncalled function of that
 form was excluded then, and the final form has no such function, so the
 exclusion was taken out again. The figures of the final RTL are those of the
-final CI run, where it finished.
+final CI run, where it finished. The row of ``mgz_fifo.sv`` was taken from
+``make test-inpath`` alone, after the demapper's output queue became an
+instance of the common FIFO, and counts both of its instances.
 
 The run fails when a bench or a test fails and is not listed in
 :doc:`known_issues`, when a figure is below its target or a cover point is

@@ -38,7 +38,6 @@ common/mgz_rst_sync.sv
 common/mgz_sync.sv
 demap/mgz_demap.sv
 demap/mgz_demap_minima.sv
-demap/mgz_demap_queue.sv
 demap/mgz_demap_rotated.sv
 demap/mgz_demap_scale.sv
 ldpc/mgz_ldpc.sv

@@ -1,3 +1,4 @@
+common/mgz_fifo_chk.sv
 common/mgz_ram_1r1w_chk.sv
 bch/mgz_bch_chk.sv
 bitdi/mgz_bitdi_chk.sv

@@ -24,7 +24,7 @@ module mgz_fifo #(
   logic pop_accepted;
 
   assign pop_accepted = pop && (count_q != '0);
-  assign read_pointer_next = pop_accepted ? ADDR_W'(read_pointer_q + 1'b1) : read_pointer_q;
+  assign read_pointer_next = pop_accepted ? following(read_pointer_q) : read_pointer_q;
 
   // pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -34,7 +34,7 @@ module mgz_fifo #(
       count_q         <= '0;
     end else begin
       if (push) begin
-        write_pointer_q <= ADDR_W'(write_pointer_q + 1'b1);
+        write_pointer_q <= following(write_pointer_q);
       end
       if (pop_accepted) begin
         read_pointer_q <= read_pointer_next;
@@ -79,5 +79,10 @@ module mgz_fifo #(
   assign head_valid = count_q != '0;
   assign head_data = bypass_q ? bypass_data_q : ram_read_data;
   assign count = count_q;
+
+  // both pointers wrap at DEPTH, which need not be a power of two
+  function automatic logic [ADDR_W-1:0] following(logic [ADDR_W-1:0] pointer);
+    return (pointer == ADDR_W'(DEPTH - 1)) ? '0 : ADDR_W'(pointer + 1'b1);
+  endfunction
 
 endmodule

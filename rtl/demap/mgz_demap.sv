@@ -466,7 +466,7 @@ module mgz_demap
     endcase
   end
 
-  mgz_demap_queue #(
+  mgz_fifo #(
       .WIDTH($bits(mgz_llr_beat_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (

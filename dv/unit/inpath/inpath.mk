@@ -10,7 +10,6 @@ INPATH_RTL := \
   rtl/common/mgz_fifo.sv \
   rtl/demap/mgz_demap.sv \
   rtl/demap/mgz_demap_minima.sv \
-  rtl/demap/mgz_demap_queue.sv \
   rtl/demap/mgz_demap_rotated.sv \
   rtl/demap/mgz_demap_scale.sv \
   rtl/bitdi/mgz_bitdi_plan.sv \
@@ -23,8 +22,8 @@ INPATH_RTL := \
   rtl/bitdi/mgz_bitdi_natural.sv \
   rtl/bitdi/mgz_bitdi.sv
 
-INPATH_CHK := rtl/common/mgz_ram_1r1w_chk.sv rtl/demap/mgz_demap_chk.sv rtl/bitdi/mgz_bitdi_chk.sv \
-  rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv \
+INPATH_CHK := rtl/common/mgz_fifo_chk.sv rtl/common/mgz_ram_1r1w_chk.sv rtl/demap/mgz_demap_chk.sv \
+  rtl/bitdi/mgz_bitdi_chk.sv rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv \
   rtl/bitdi/mgz_bitdi_merge_chk.sv
 
 # testbench style warnings are not lint findings of the design
