@@ -5,7 +5,7 @@ REGS_RTL := rtl/common/mgz_pkg.sv rtl/common/mgz_ram_pkg.sv rtl/regs/mgz_regs_pk
 	rtl/common/mgz_ram_1r1w.sv rtl/regs/mgz_regs_axil.sv rtl/regs/mgz_regs_bank.sv \
 	rtl/regs/mgz_regs_mem.sv rtl/regs/mgz_regs_stream.sv rtl/regs/mgz_regs.sv \
 	rtl/regs/mgz_regs_chk.sv rtl/common/mgz_ram_1r1w_chk.sv
-REGS_TB := dv/unit/regs/tb_regs.sv
+REGS_TB := dv/tb/tb_pkg.sv dv/unit/regs/tb_regs.sv
 REGS_SEED ?= 7
 REGS_VFLAGS := --binary --build-jobs 2 $(VERILATOR_SPLIT) --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps --top-module tb_regs

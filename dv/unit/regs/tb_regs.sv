@@ -9,26 +9,29 @@ module tb_regs
     parameter int unsigned CHIEN_PAR = 90
 );
 
-  // register map of the specification, typed in here from the document
-  localparam logic [19:0] A_ID = 20'h00000;
-  localparam logic [19:0] A_BUILD = 20'h00004;
-  localparam logic [19:0] A_CTRL = 20'h00008;
-  localparam logic [19:0] A_STATUS = 20'h0000C;
-  localparam logic [19:0] A_ERR_CAUSE = 20'h00010;
-  localparam logic [19:0] A_ERR_ENABLE = 20'h00014;
-  localparam logic [19:0] A_REFUSED = 20'h00018;
-  localparam logic [19:0] A_VERSION = 20'h0001C;
-  localparam logic [19:0] A_CODE_COMMIT = 20'h00020;
-  localparam logic [19:0] A_TABLE_COMMIT = 20'h00024;
-  localparam logic [19:0] A_CODE_ACTIVE = 20'h00028;
-  localparam logic [19:0] A_TABLE_ACTIVE = 20'h0002C;
-  localparam logic [19:0] A_SAT_GAP = 20'h00030;
-  localparam logic [19:0] A_RB_SELECT = 20'h00040;
-  localparam logic [19:0] A_RB_DATA = 20'h00044;
-  localparam logic [31:0] VERSION_1_1 = 32'h0001_0100;
-  localparam logic [1:0] OKAY = 2'b00;
-  localparam logic [1:0] SLVERR = 2'b10;
-  localparam logic [1:0] DECERR = 2'b11;
+  // register map of the testbench package, checked against the C header
+  localparam logic [19:0] A_ID = 20'(tb_pkg::REG_ID);
+  localparam logic [19:0] A_BUILD = 20'(tb_pkg::REG_BUILD);
+  localparam logic [19:0] A_CTRL = 20'(tb_pkg::REG_CTRL);
+  localparam logic [19:0] A_STATUS = 20'(tb_pkg::REG_STATUS);
+  localparam logic [19:0] A_ERR_CAUSE = 20'(tb_pkg::REG_ERR_CAUSE);
+  localparam logic [19:0] A_ERR_ENABLE = 20'(tb_pkg::REG_ERR_ENABLE);
+  localparam logic [19:0] A_REFUSED = 20'(tb_pkg::REG_REFUSED_WRITES);
+  localparam logic [19:0] A_VERSION = 20'(tb_pkg::REG_VERSION);
+  localparam logic [19:0] A_CODE_COMMIT = 20'(tb_pkg::REG_CODE_COMMIT);
+  localparam logic [19:0] A_TABLE_COMMIT = 20'(tb_pkg::REG_TABLE_COMMIT);
+  localparam logic [19:0] A_CODE_ACTIVE = 20'(tb_pkg::REG_CODE_ACTIVE);
+  localparam logic [19:0] A_TABLE_ACTIVE = 20'(tb_pkg::REG_TABLE_ACTIVE);
+  localparam logic [19:0] A_SAT_GAP = 20'(tb_pkg::REG_SAT_GAP_TIMEOUT);
+  localparam logic [19:0] A_RB_SELECT = 20'(tb_pkg::REG_RB_SELECT);
+  localparam logic [19:0] A_RB_DATA = 20'(tb_pkg::REG_RB_DATA);
+  localparam logic [31:0] ID_VALUE = tb_pkg::ID_VALUE;
+  localparam logic [31:0] VERSION_1_1 = tb_pkg::VERSION_VALUE;
+  localparam logic [1:0] OKAY = tb_pkg::RESP_OKAY;
+  localparam logic [1:0] SLVERR = tb_pkg::RESP_SLVERR;
+  localparam logic [1:0] DECERR = tb_pkg::RESP_DECERR;
+  localparam logic [31:0] RB_SELECT_BITS = tb_pkg::RB_SELECT_WORD_MASK
+      | tb_pkg::RB_SELECT_GROUP_MASK | tb_pkg::RB_SELECT_SUBSLOT_MASK | tb_pkg::RB_SELECT_HD_MASK;
 
   typedef struct {
     logic [8:0]  offset;
@@ -326,40 +329,54 @@ module tb_regs
   endtask
 
   function automatic logic [19:0] stream_addr(int unsigned s, logic [8:0] offset);
-    return 20'h01000 + 20'(s) * 20'h200 + 20'(offset);
+    return 20'(tb_pkg::stream_reg(s, 32'(offset)));
   endfunction
 
   function automatic logic [19:0] header_addr(int unsigned slot, int unsigned bank,
                                               int unsigned word);
-    return 20'h00800 + 20'(64 * slot + 32 * bank + 4 * word);
+    return 20'(tb_pkg::header_reg(slot, bank, word));
   endfunction
 
   function automatic logic [19:0] table_addr(int unsigned set, int unsigned bank,
                                              int unsigned word);
-    return 20'h04000 + 20'(256 * (2 * set + bank) + 4 * word);
+    return 20'(tb_pkg::table_reg(set, bank, word));
   endfunction
 
   function automatic logic [19:0] desc_addr(int unsigned entry);
-    return 20'h10000 + 20'(4 * entry);
+    return 20'(tb_pkg::desc_reg(entry));
   endfunction
 
+  // bits that a table-set word stores, the union of its fields
   function automatic logic [31:0] table_mask(int unsigned word);
-    if (word == 0) return 32'h003F_3FF3;
-    if (word == 1) return 32'h0000_0FFF;
-    if (word == 2) return 32'h0000_1F13;
-    if (word == 3) return 32'h0000_FFFF;
-    if (word == 4 || word == 5) return 32'h00FF_FFFF;
-    if (word < 8) return 32'h0;
-    if (word < 40) return 32'h1FFF_FFFF;
-    return 32'h001F_FFFF;
+    if (word == tb_pkg::TBL_MOD) begin
+      return tb_pkg::TBL_MOD_CLASS_MASK | tb_pkg::TBL_MOD_BITS_MASK | tb_pkg::TBL_MOD_POINTS_MASK
+          | tb_pkg::TBL_MOD_SHIFT_MASK;
+    end
+    if (word == tb_pkg::TBL_QAM) return tb_pkg::TBL_QAM_STEP_MASK;
+    if (word == tb_pkg::TBL_ILV) begin
+      return tb_pkg::TBL_ILV_MODE_MASK | tb_pkg::TBL_ILV_PARITY_REORDER_MASK
+          | tb_pkg::TBL_ILV_COLUMNS_MASK;
+    end
+    if (word == tb_pkg::TBL_ROWS) return tb_pkg::TBL_ROWS_MASK;
+    if (word == tb_pkg::TBL_ROT_I || word == tb_pkg::TBL_ROT_Q) begin
+      return tb_pkg::TBL_ROT_FIRST_MASK | tb_pkg::TBL_ROT_SECOND_MASK;
+    end
+    if (word < tb_pkg::tbl_point_reg(0)) return 32'h0;
+    if (word < tb_pkg::tbl_column_reg(0)) begin
+      return tb_pkg::TBL_POINT_I_MASK | tb_pkg::TBL_POINT_Q_MASK | tb_pkg::TBL_POINT_LABEL_MASK;
+    end
+    return tb_pkg::TBL_COLUMN_TWIST_MASK | tb_pkg::TBL_COLUMN_DEMUX_MASK;
   endfunction
 
   function automatic logic [31:0] header_mask(int unsigned word);
     case (word)
-      0: return 32'h0000_0FF7;
-      1: return 32'h7FFF_3FFF;
-      2: return 32'h0000_FFFF;
-      3: return 32'hFFFF_FFFF;
+      tb_pkg::HDR_CFG: begin
+        return tb_pkg::HDR_CFG_VALID_MASK | tb_pkg::HDR_CFG_SHORT_MASK
+            | tb_pkg::HDR_CFG_MS_MODE_MASK | tb_pkg::HDR_CFG_MS_PARAM_MASK | tb_pkg::HDR_CFG_T_MASK;
+      end
+      tb_pkg::HDR_DESC: return tb_pkg::HDR_DESC_BASE_MASK | tb_pkg::HDR_DESC_COUNT_MASK;
+      tb_pkg::HDR_SHAPE: return tb_pkg::HDR_SHAPE_LAYERS_MASK | tb_pkg::HDR_SHAPE_K_GROUPS_MASK;
+      tb_pkg::HDR_BCH: return tb_pkg::HDR_BCH_N_BCH_MASK | tb_pkg::HDR_BCH_K_BCH_MASK;
       default: return 32'h0;
     endcase
   endfunction
@@ -407,7 +424,7 @@ module tb_regs
 
   task automatic test_reset_values();
     begin_test("reset_values");
-    read_expect(A_ID, 32'h4D47_5A01);
+    read_expect(A_ID, ID_VALUE);
     read_expect(A_BUILD, {8'(CHIEN_PAR), 4'(SLOTS), 4'(STREAMS), 16'(LANES)});
     read_expect(A_CTRL, 0);
     read_expect(A_ERR_CAUSE, 0);
@@ -460,10 +477,10 @@ module tb_regs
     rw_reg_t regs[$];
     logic [31:0] value;
     begin_test("global_rw");
-    regs.push_back('{offset: 9'h008, mask: 32'h0000_0001, reset: 0});
-    regs.push_back('{offset: 9'h014, mask: 32'h0000_007F, reset: 0});
-    regs.push_back('{offset: 9'h030, mask: 32'h00FF_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h040, mask: 32'h010F_FFFF, reset: 0});
+    regs.push_back('{offset: 9'(A_CTRL), mask: tb_pkg::CTRL_ENABLE_MASK, reset: 0});
+    regs.push_back('{offset: 9'(A_ERR_ENABLE), mask: tb_pkg::ERR_ALL_MASK, reset: 0});
+    regs.push_back('{offset: 9'(A_SAT_GAP), mask: tb_pkg::SAT_GAP_TIMEOUT_MASK, reset: 0});
+    regs.push_back('{offset: 9'(A_RB_SELECT), mask: RB_SELECT_BITS, reset: 0});
     foreach (regs[i]) begin
       for (int k = 0; k < 4; k++) begin
         value = (k == 0) ? 32'hFFFF_FFFF : (k == 1) ? 32'h0 : $urandom;
@@ -481,7 +498,7 @@ module tb_regs
         "readback request fields");
     // read-only registers ignore writes
     write_ok(A_ID, 32'h1234_5678);
-    read_expect(A_ID, 32'h4D47_5A01);
+    read_expect(A_ID, ID_VALUE);
     write_ok(A_VERSION, 32'hFFFF_FFFF);
     read_expect(A_VERSION, VERSION_1_1);
     write_ok(A_VERSION, 32'h0);
