@@ -39,7 +39,7 @@ $(addprefix lint-,$(BUILDS)): lint-%: rtl/mgz_%.f
 # and starts the longest suites first
 TEST_SUITES ?= test-top-large test-top test-bch test-decoder-issue test-decoder-hazard test-decoder \
 	test-decoder-small test-top-macros-large test-top-macros test-inpath test-cellin test-poolout \
-	test-regs test-ram sim-ram model-test
+	test-regs test-header test-ram sim-ram model-test
 
 test:
 	@BUILD=$(BUILD) dv/run_tests.sh $(TEST_SUITES)
@@ -47,6 +47,7 @@ test:
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include dv/formal/formal.mk
+-include dv/header/header.mk
 -include $(wildcard dv/unit/*/*.mk)
 -include dv/coverage/coverage.mk
 include tools/tools.mk

@@ -9,7 +9,15 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails.
+Each of these is a definition of the testbench package that the C header
+lacks. The specification gives the count, and the header gives the counts of
+the descriptor store, the table points and columns and the drop causes, but
+none of these three, so software must type them in.
+
+- ``test-header CODE_SLOTS``: the 32 code slots have no define.
+- ``test-header TABLE_SETS``: the 32 table sets have no define.
+- ``test-header MODCOD_ENTRIES``: the 128 entries of the MODCOD map have no
+  define.
 
 Surviving mutants
 -----------------
@@ -97,6 +105,12 @@ Weaknesses
 
 These do not fail a test today.
 
+- ``make test-header`` compares the header with the testbench package, and
+  the register bench takes its named addresses, address functions and field
+  masks from that package. Its stream-context tests still give offsets,
+  masks and reset values as literals, so a drift there from the package is
+  not caught by that check. The top-level tests mostly read fields by bit
+  ranges typed into the code rather than by the package's masks.
 - In the large build (``make test-top-input_rate TB_CONFIG=large``) the bit
   deinterleaver holds a memory frame's header until the column-row frame
   before it has left the column delay line. It held 38 header or table beats

@@ -44,6 +44,34 @@ directly rather than computed from a received word, so that the final length
 ``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
 from a separate textbook Berlekamp-Massey over galois fields.
 
+Register header
+---------------
+
+``make test-header`` compiles ``include/mgz_regs.h`` with gcc (``-std=c99
+-Wall -Wextra -Werror -pedantic``) and compares every define in it with the
+register map of the testbench package ``dv/tb/tb_pkg.sv``, whose definitions
+are written from :doc:`interface`. The preprocessor lists the header's
+defines and a generated C program prints their values. slang elaborates the
+package and evaluates its address functions, so neither side is read as
+text. Each value must be an unsigned 32-bit constant that keeps its value
+inside a larger expression, and each mask must be one run of ones starting
+at its shift. Each address macro is compared with its package function at
+every combination of the arguments 0, 1, 2, 5 and 31, which checks its base
+and strides. A define without a package counterpart fails, and so does a
+package parameter or ``*_reg`` function without one in the header (the AXI
+response codes excepted). Package names are the header's without ``MGZ_``,
+apart from the older ``REG_``, ``SC_``, ``ERRB_`` and ``SCTRL_`` names and
+four more that the script maps by name. The register bench takes its named
+addresses, address functions and field masks from the same package.
+
+===================================  ==========================  =====================
+case                                 expected                    target
+===================================  ==========================  =====================
+303 defines of the header (292       every value equal to the    ``make test-header``
+values, 10 address macros and the    package's, and no package
+include guard)                       definition left unmatched
+===================================  ==========================  =====================
+
 Input datapath bench
 --------------------
 
@@ -110,7 +138,7 @@ mappings side by side, in Verilator (``make test-ram``) and in four states
 in the simulator (``make sim-ram``), where it also requires unknown data
 outside each case's contract.
 
-CI runs ``.ci/run``. It installs make and the Python packages, checks that
+CI runs ``.ci/run``. It installs make, gcc and the Python packages, checks that
 every tool it calls is present (the synthesis tool and the simulator through
 ``make tools-check``), and makes the vector sets that the steps
 share, first and alone, because the BCH set takes about 4.5 GB while it is
