@@ -9,15 +9,7 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-Each of these is a definition of the testbench package that the C header
-lacks. The specification gives the count, and the header gives the counts of
-the descriptor store, the table points and columns and the drop causes, but
-none of these three, so software must type them in.
-
-- ``test-header CODE_SLOTS``: the 32 code slots have no define.
-- ``test-header TABLE_SETS``: the 32 table sets have no define.
-- ``test-header MODCOD_ENTRIES``: the 128 entries of the MODCOD map have no
-  define.
+No test of ``make test`` fails.
 
 Surviving mutants
 -----------------

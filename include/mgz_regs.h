@@ -83,12 +83,17 @@
 #define MGZ_RB_SELECT_HD_SHIFT      24u
 #define MGZ_RB_SELECT_HD_MASK       0x01000000u
 
+/* code slots and table sets, two banks each */
+#define MGZ_CODE_SLOTS                 32u
+#define MGZ_TABLE_SETS                 32u
+
 /* in-flight frame counts of each bank, read only */
 #define MGZ_CODE_INFLIGHT(slot, bank)  (0x00100u + 4u * (2u * (slot) + (bank)))
 #define MGZ_TABLE_INFLIGHT(set, bank)  (0x00200u + 4u * (2u * (set) + (bank)))
 
 /* MODCOD map, 128 entries */
 #define MGZ_MODCOD(modcod)             (0x00400u + 4u * (modcod))
+#define MGZ_MODCOD_ENTRIES             128u
 #define MGZ_MODCOD_CODE_SLOT_SHIFT     0u
 #define MGZ_MODCOD_CODE_SLOT_MASK      0x0000001Fu
 #define MGZ_MODCOD_TABLE_SET_SHIFT     8u
