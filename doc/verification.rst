@@ -67,7 +67,7 @@ addresses, address functions and field masks from the same package.
 ===================================  ==========================  =====================
 case                                 expected                    target
 ===================================  ==========================  =====================
-303 defines of the header (292       every value equal to the    ``make test-header``
+306 defines of the header (295       every value equal to the    ``make test-header``
 values, 10 address macros and the    package's, and no package
 include guard)                       definition left unmatched
 ===================================  ==========================  =====================
