@@ -66,6 +66,8 @@ module tb_perf_monitor
     longint first_cell;
     longint last_cell;
     longint stalls;
+    longint longest_stall;
+    longint longest_stall_end;
     longint gap;
     longint gap_other_lane;
     longint gap_idle;
@@ -103,6 +105,16 @@ module tb_perf_monitor
   bit llr_in_frame[2];
   lane_frame_t current[2];
   longint llr_frame_stalls[2][$];
+  longint llr_frame_longest[2][$];
+  longint llr_frame_longest_end[2][$];
+  // stream and index of each frame granted a slot, per lane in grant order,
+  // which is the order in which the frames reach the demapper
+  int unsigned lane_frame_ids[2][$];
+  int unsigned alloc_ids[$];
+  longint cell_run[2];
+  longint llr_run[2];
+  longint llr_longest[2];
+  longint llr_longest_end[2];
   longint gap_other_lane[2];
   longint gap_idle[2];
   longint gap_stalls[2];
@@ -147,6 +159,13 @@ module tb_perf_monitor
     for (int lane = 0; lane < 2; lane++) begin
       lane_frames[lane].delete();
       llr_frame_stalls[lane].delete();
+      llr_frame_longest[lane].delete();
+      llr_frame_longest_end[lane].delete();
+      lane_frame_ids[lane].delete();
+      cell_run[lane] = 0;
+      llr_run[lane] = 0;
+      llr_longest[lane] = 0;
+      llr_longest_end[lane] = -1;
       gap_other_lane[lane] = 0;
       gap_idle[lane] = 0;
       gap_stalls[lane] = 0;
@@ -161,6 +180,7 @@ module tb_perf_monitor
     chunk_stalls = 0;
     chunk_ends = 0;
     alloc_lanes.delete();
+    alloc_ids.delete();
     memory_grants.delete();
     memory_requests.delete();
     request_start  = -1;
@@ -275,28 +295,67 @@ module tb_perf_monitor
     return window_count(first, last, ACT_FULL);
   endfunction
 
+  // runs of consecutive refused cycles within a frame
+  function automatic void note_cell_refusal(int lane);
+    cell_run[lane]++;
+    if (cell_run[lane] > current[lane].longest_stall) begin
+      current[lane].longest_stall = cell_run[lane];
+      current[lane].longest_stall_end = cycle;
+    end
+  endfunction
+
+  function automatic void note_llr_refusal(int lane);
+    llr_current[lane]++;
+    llr_run[lane]++;
+    if (llr_run[lane] > llr_longest[lane]) begin
+      llr_longest[lane] = llr_run[lane];
+      llr_longest_end[lane] = cycle;
+    end
+  endfunction
+
+  function automatic void start_llr_frame(int lane);
+    llr_in_frame[lane] = 1'b1;
+    llr_current[lane] = 0;
+    llr_run[lane] = 0;
+    llr_longest[lane] = 0;
+    llr_longest_end[lane] = -1;
+  endfunction
+
+  function automatic void end_llr_frame(int lane);
+    llr_in_frame[lane] = 1'b0;
+    llr_frame_stalls[lane].push_back(llr_current[lane]);
+    llr_frame_longest[lane].push_back(llr_longest[lane]);
+    llr_frame_longest_end[lane].push_back(llr_longest_end[lane]);
+  endfunction
+
   // cell path
   always @(posedge clk) begin
     if (rst_n) begin
       automatic bit any_frame = in_frame[0] || in_frame[1];
       automatic bit any_llr_frame = llr_in_frame[0] || llr_in_frame[1];
+      automatic int cell_refused_lane = -1;
+      automatic int llr_refused_lane = -1;
 
       // a refused beat counts against the frame of its own lane
       if (cell_valid && !cell_ready) begin
         automatic int lane = cell_beat.lane == LANE_SAT ? 1 : 0;
-        if (in_frame[lane]) current[lane].stalls++;
-        else if (any_frame) cell_header_holds++;
-        else cell_stalls_outside++;
+        if (in_frame[lane]) begin
+          current[lane].stalls++;
+          note_cell_refusal(lane);
+          cell_refused_lane = lane;
+        end else if (any_frame) begin
+          cell_header_holds++;
+        end else begin
+          cell_stalls_outside++;
+        end
       end
       if (llr_valid && !llr_ready) begin
         if (!any_llr_frame) llr_stalls_outside++;
         if (llr_beat.kind == LBEAT_LLRS) begin
           automatic int lane = llr_beat.lane == LANE_SAT ? 1 : 0;
-          if (!llr_in_frame[lane]) begin
-            llr_in_frame[lane] = 1'b1;
-            llr_current[lane]  = 0;
-          end
-          llr_current[lane]++;
+          if (!llr_in_frame[lane]) start_llr_frame(lane);
+          note_llr_refusal(lane);
+          llr_refused_lane = lane;
         end else if (any_llr_frame) begin
           llr_header_holds++;
         end
@@ -329,16 +388,24 @@ module tb_perf_monitor
         request_room_lost = stream < STREAMS ? room_lost[stream] : -1;
         request_room_back = stream < STREAMS ? room_back[stream] : -1;
       end
-      if (alloc_valid && alloc_ready) alloc_lanes.push_back(alloc_req.frame.lane);
+      if (alloc_valid && alloc_ready) begin
+        alloc_lanes.push_back(alloc_req.frame.lane);
+        alloc_ids.push_back((int'(alloc_req.frame.stream) << 16) | int'(alloc_req.frame.index));
+      end
       if (alloc_rsp_valid) begin
         if (alloc_lanes.size() == 0) begin
           alloc_unpaired++;
-        end else if (alloc_lanes.pop_front() == LANE_MEM && alloc_rsp.granted) begin
-          memory_grants.push_back(cycle);
-          memory_requests.push_back(request_start);
-          memory_room_lost.push_back(request_room_lost);
-          memory_room_back.push_back(request_room_back);
-          request_start = -1;
+        end else begin
+          automatic mgz_lane_e   lane = alloc_lanes.pop_front();
+          automatic int unsigned id = alloc_ids.pop_front();
+          if (alloc_rsp.granted) lane_frame_ids[lane==LANE_SAT?1 : 0].push_back(id);
+          if (lane == LANE_MEM && alloc_rsp.granted) begin
+            memory_grants.push_back(cycle);
+            memory_requests.push_back(request_start);
+            memory_room_lost.push_back(request_room_lost);
+            memory_room_back.push_back(request_room_back);
+            request_start = -1;
+          end
         end
       end
       if (chunk_valid && chunk_ready && chunk.kind != CHUNK_DATA) chunk_ends++;
@@ -351,6 +418,13 @@ module tb_perf_monitor
           current[lane].cells = 0;
           current[lane].first_cell = cycle;
           current[lane].stalls = cell_ready ? 0 : 1;
+          current[lane].longest_stall = 0;
+          current[lane].longest_stall_end = -1;
+          cell_run[lane] = 0;
+          if (!cell_ready) begin
+            note_cell_refusal(lane);
+            cell_refused_lane = lane;
+          end
           current[lane].aborted = 1'b0;
           current[lane].gap = last_cell_end[lane] < 0 ? -1 : cycle - last_cell_end[lane] - 1;
           current[lane].gap_other_lane = gap_other_lane[lane];
@@ -382,15 +456,17 @@ module tb_perf_monitor
 
       if (llr_valid && llr_ready) begin
         automatic int lane = llr_beat.lane == LANE_SAT ? 1 : 0;
-        if (llr_beat.kind == LBEAT_LLRS && !llr_in_frame[lane]) begin
-          llr_in_frame[lane] = 1'b1;
-          llr_current[lane]  = 0;
-        end
+        if (llr_beat.kind == LBEAT_LLRS && !llr_in_frame[lane]) start_llr_frame(lane);
         if ((llr_beat.kind == LBEAT_LLRS && llr_beat.last) ||
             (llr_beat.kind == LBEAT_ABORT && llr_in_frame[lane])) begin
-          llr_in_frame[lane] = 1'b0;
-          llr_frame_stalls[lane].push_back(llr_current[lane]);
+          end_llr_frame(lane);
         end
+      end
+
+      // a run ends with the first cycle in which its lane is not refused
+      for (int lane = 0; lane < 2; lane++) begin
+        if (cell_refused_lane != lane) cell_run[lane] = 0;
+        if (llr_refused_lane != lane) llr_run[lane] = 0;
       end
     end
   end

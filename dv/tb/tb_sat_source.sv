@@ -26,6 +26,12 @@ module tb_sat_source #(
   int unsigned gap_left = 0;
   bit presenting = 1'b0;
 
+  // span of the presented cells in port cycles, from the last restart
+  longint port_cycle = 0;
+  longint first_valid_cycle = -1;
+  longint last_valid_cycle = -1;
+  longint valid_cycles = 0;
+
   // random idle cycles between cells, 0 keeps the port busy
   int unsigned max_gap = 0;
   // fill the tuser fields of cells after the first with noise, which the
@@ -91,11 +97,21 @@ module tb_sat_source #(
     cells.delete();
   endfunction
 
+  function automatic void restart_span();
+    first_valid_cycle = -1;
+    last_valid_cycle = -1;
+    valid_cycles = 0;
+  endfunction
+
   always @(posedge sat_clk) begin
+    port_cycle++;
     if (tvalid) begin
       if (tready) cells_taken++;
       else cells_lost++;
       if (tuser[0]) frames_started++;
+      if (first_valid_cycle < 0) first_valid_cycle = port_cycle;
+      last_valid_cycle = port_cycle;
+      valid_cycles++;
     end
     if (cells.size() != 0 && gap_left == 0 && !presenting) begin
       gap_left   = cells[0].gap;

@@ -419,6 +419,315 @@ task automatic test_input_rate(input string name);
           ));
 endtask
 
+// table set names from the comments of the case's register script
+function automatic string table_name(int unsigned set);
+  int fd = $fopen({case_dir, "/regs.txt"}, "r");
+  string line;
+  string name = "";
+  int unsigned found;
+  if (fd == 0) return "?";
+  while (!$feof(
+      fd
+  ) && name == "") begin
+    line = "";
+    void'($fgets(line, fd));
+    if ($sscanf(line, "# table set %d: %s", found, name) != 2 || found != set) name = "";
+  end
+  $fclose(fd);
+  return name == "" ? "?" : name;
+endfunction
+
+// every satellite frame goes to the port at once, so the port sends a cell
+// every satellite cycle from the first frame start to the last cell, while
+// memory frames are posted as their rings make room
+task automatic run_input_short_case(input string name, input longint unsigned max_cycles,
+                                    output bit ok);
+  int pending[$];
+  bit satellite[int unsigned];
+  longint unsigned start;
+  logic [31:0] rd;
+  logic [1:0] resp;
+  watchdog_limit = core_cycles + max_cycles + 200_000;
+  start_case(name, 16, ok);
+  if (!ok) return;
+  u_dut.u_perf_monitor.clear();
+  u_sat.restart_span();
+  expect_all();
+  foreach (frames[n]) begin
+    if (frames[n].lane == 0) begin
+      pending.push_back(n);
+      continue;
+    end
+    satellite[frames[n].stream] = 1'b1;
+    post_sat_frame(n, 0, 0, ok);
+    if (!ok) return;
+  end
+
+  ok = 1'b0;
+  start = core_cycles;
+  while (core_cycles - start < max_cycles) begin
+    while (pending.size() != 0) begin
+      int unsigned stream = frames[pending[0]].stream;
+      u_axil.reg_read(stream_reg(stream, SC_DESC_RD), rd, resp);
+      if (resp !== RESP_OKAY || (desc_wr[stream] + 1) % desc_size[stream] == 32'(rd[15:0])) break;
+      post_memory_frame(pending.pop_front(), ok);
+      if (!ok) return;
+      ok = 1'b0;
+    end
+    for (int unsigned s = 0; s < STREAMS; s++) if (out_size[s] != 0) drain_stream(s, 1'b1);
+    if (pending.size() == 0 && u_score.outstanding_total() == 0) begin
+      ok = 1'b1;
+      break;
+    end
+    repeat (100) @(posedge clk);
+  end
+  if (!ok) begin
+    tb_error($sformatf(
+             "%0d memory frames not posted and %0d records missing after %0d cycles",
+             pending.size(),
+             u_score.outstanding_total(),
+             max_cycles
+             ));
+  end
+
+  // a satellite frame that found no slot would be dropped, which is no
+  // stall but leaves its record missing
+  foreach (satellite[s]) begin
+    for (int unsigned cause = 0; cause < DROP_CAUSES; cause++) begin
+      u_axil.reg_check(stream_reg(s, SC_DROPS + 4 * cause), 32'h0);
+    end
+  end
+  if (!ok) return;
+  for (int unsigned s = 0; s < STREAMS; s++) begin
+    if (frames_of(s) != 0) check_stream_counts(s, frames_of(s), frames_of(s));
+  end
+  wait_idle(200, ok);
+  tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
+  ok = ok && error_count == 0;
+endtask
+
+// short frames of every modulation on both lanes at once and on every
+// stream of the build: no cell refused at the demapper or the bit
+// deinterleaver input inside a frame, with the longest refused run of each
+// frame reported
+task automatic test_input_rate_short();
+  bit ok;
+  string name = STREAMS >= 8 ? "top_input_short_large" : "top_input_short_small";
+  bit seen[int unsigned];
+  bit streams_used[int unsigned];
+  int unsigned sent[2];
+  int unsigned seen_count = 0;
+  longint refused_total[2];
+  int unsigned refused_frames[2];
+  longint worst_run[2];
+  int worst_frame[2];
+  longint worst_start[2];
+  longint lane_first[2];
+  longint lane_last[2];
+  int unsigned overlapped = 0;
+  string where[2];
+  run_input_short_case(name, 3_000_000, ok);
+  if (!ok) tb_info("the case did not complete; the figures below cover the frames seen");
+
+  sent[0] = 0;
+  sent[1] = 0;
+  foreach (frames[n]) begin
+    streams_used[frames[n].stream] = 1'b1;
+    sent[frames[n].lane]++;
+  end
+  tb_check_eq(64'(streams_used.size()), 64'(STREAMS), "streams used by the case");
+  tb_check(frames.size() > 4 * SLOTS, $sformatf(
+           "%0d frames do not turn over a pool of %0d subslots", frames.size(), 4 * SLOTS));
+  tb_check(sent[0] != 0 && sent[1] != 0, "the case needs frames on both lanes");
+
+  where[0] = "demapper";
+  where[1] = "bit deinterleaver";
+  for (int i = 0; i < 2; i++) begin
+    refused_total[i] = 0;
+    refused_frames[i] = 0;
+    worst_run[i] = 0;
+    worst_frame[i] = -1;
+    worst_start[i] = -1;
+  end
+  $display("%5s %5s %6s %5s %18s %6s %7s %8s %7s %9s %8s %7s %9s", "lane", "frame", "stream",
+           "index", "tables", "cells", "span", "refused", "longest", "at", "writer", "longest",
+           "at");
+  for (int lane = 0; lane < 2; lane++) begin
+    lane_first[lane] = -1;
+    lane_last[lane]  = -1;
+    tb_check_eq(64'(u_dut.u_perf_monitor.lane_frames[lane].size()), 64'(sent[lane]), $sformatf(
+                "%s frames seen at the demapper", lane == 0 ? "memory" : "satellite"));
+    tb_check_eq(64'(u_dut.u_perf_monitor.llr_frame_stalls[lane].size()),
+                64'(u_dut.u_perf_monitor.lane_frames[lane].size()), $sformatf(
+                "lane %0d frames at the bit deinterleaver and the demapper", lane));
+    for (int k = 0; k < u_dut.u_perf_monitor.lane_frames[lane].size(); k++) begin
+      int unsigned id;
+      int n;
+      longint cells;
+      longint span;
+      longint first;
+      longint last;
+      longint stalls;
+      longint longest;
+      longint longest_start;
+      longint writer_stalls = -1;
+      longint writer_longest = -1;
+      longint writer_start = -1;
+      if (k >= u_dut.u_perf_monitor.lane_frame_ids[lane].size()) begin
+        tb_error($sformatf("lane %0d frame %0d at the demapper had no slot", lane, k));
+        continue;
+      end
+      id = u_dut.u_perf_monitor.lane_frame_ids[lane][k];
+      n  = frame_of(id >> 16, id & 'hFFFF);
+      if (n < 0 || frames[n].lane != lane) begin
+        tb_error($sformatf(
+                 "lane %0d frame %0d at the demapper is stream %0d index %0d, which the case does not send on that lane",
+                 lane,
+                 k,
+                 id >> 16,
+                 id & 'hFFFF
+                 ));
+        continue;
+      end
+      if (seen.exists(n)) begin
+        tb_error($sformatf("frame %0d reached the demapper twice", n));
+        continue;
+      end
+      seen[n] = 1'b1;
+      seen_count++;
+
+      first = u_dut.u_perf_monitor.lane_frames[lane][k].first_cell;
+      last = u_dut.u_perf_monitor.lane_frames[lane][k].last_cell;
+      cells = longint'(u_dut.u_perf_monitor.lane_frames[lane][k].cells);
+      span = last - first + 1;
+      stalls = u_dut.u_perf_monitor.lane_frames[lane][k].stalls;
+      longest = u_dut.u_perf_monitor.lane_frames[lane][k].longest_stall;
+      longest_start = longest == 0 ? -1 :
+            u_dut.u_perf_monitor.lane_frames[lane][k].longest_stall_end - longest + 1;
+      if (k < u_dut.u_perf_monitor.llr_frame_stalls[lane].size()) begin
+        writer_stalls = u_dut.u_perf_monitor.llr_frame_stalls[lane][k];
+        writer_longest = u_dut.u_perf_monitor.llr_frame_longest[lane][k];
+        writer_start = writer_longest == 0 ? -1 :
+              u_dut.u_perf_monitor.llr_frame_longest_end[lane][k] - writer_longest + 1;
+      end
+      if (lane_first[lane] < 0 || first < lane_first[lane]) lane_first[lane] = first;
+      if (last > lane_last[lane]) lane_last[lane] = last;
+
+      $display("%5s %5d %6d %5d %18s %6d %7d %8d %7d %9d %8d %7d %9d", lane == 0 ? "mem" : "sat",
+               n, frames[n].stream, frames[n].index, table_name(frames[n].table_set), cells, span,
+               stalls, longest, longest_start, writer_stalls, writer_longest, writer_start);
+
+      if (stalls != 0) begin
+        refused_total[0] += stalls;
+        refused_frames[0]++;
+      end
+      if (longest > worst_run[0]) begin
+        worst_run[0]   = longest;
+        worst_frame[0] = n;
+        worst_start[0] = longest_start;
+      end
+      if (writer_stalls > 0) begin
+        refused_total[1] += writer_stalls;
+        refused_frames[1]++;
+      end
+      if (writer_longest > worst_run[1]) begin
+        worst_run[1]   = writer_longest;
+        worst_frame[1] = n;
+        worst_start[1] = writer_start;
+      end
+
+      tb_check(
+          !u_dut.u_perf_monitor.lane_frames[lane][k].aborted && cells == longint'(frames[n].cells),
+          $sformatf("frame %0d: %0d cells at the demapper, %0d sent", n, cells, frames[n].cells));
+      tb_check(stalls == 0, $sformatf(
+               "frame %0d (stream %0d, %s lane, %s): demapper input refused cells for %0d cycles, longest run %0d from cycle %0d",
+               n,
+               frames[n].stream,
+               lane == 0 ? "memory" : "satellite",
+               table_name(
+                   frames[n].table_set
+               ),
+               stalls,
+               longest,
+               longest_start
+               ));
+      tb_check(writer_stalls == 0, $sformatf(
+               "frame %0d (stream %0d, %s lane, %s): bit deinterleaver input refused LLRs for %0d cycles, longest run %0d from cycle %0d",
+               n,
+               frames[n].stream,
+               lane == 0 ? "memory" : "satellite",
+               table_name(
+                   frames[n].table_set
+               ),
+               writer_stalls,
+               writer_longest,
+               writer_start
+               ));
+    end
+  end
+  foreach (frames[n]) begin
+    if (!seen.exists(n)) begin
+      tb_error($sformatf(
+               "frame %0d (stream %0d index %0d, %s lane) never reached the demapper whole",
+               n,
+               frames[n].stream,
+               frames[n].index,
+               frames[n].lane == 0 ? "memory" : "satellite"
+               ));
+    end
+  end
+  tb_check(seen_count != 0, "no frame reached the demapper");
+
+  for (int i = 0; i < 2; i++) begin
+    if (worst_frame[i] < 0) begin
+      $display("INPUT RATE SHORT %s input: no cell refused inside a frame in %0d frames", where[i],
+               seen_count);
+    end else begin
+      $display(
+          "INPUT RATE SHORT %s input: worst refused run %0d cycles from cycle %0d in frame %0d (stream %0d, %s lane, %s); %0d cycles refused in %0d of %0d frames",
+          where[i], worst_run[i], worst_start[i], worst_frame[i], frames[worst_frame[i]].stream,
+          frames[worst_frame[i]].lane == 0 ? "memory" : "satellite", table_name(
+          frames[worst_frame[i]].table_set), refused_total[i], refused_frames[i], seen_count);
+    end
+  end
+
+  // both lanes in assembly together
+  for (int k = 0; k < u_dut.u_perf_monitor.lane_frames[0].size(); k++) begin
+    for (int j = 0; j < u_dut.u_perf_monitor.lane_frames[1].size(); j++) begin
+      if (u_dut.u_perf_monitor.lane_frames[1][j].first_cell <=
+              u_dut.u_perf_monitor.lane_frames[0][k].last_cell &&
+          u_dut.u_perf_monitor.lane_frames[1][j].last_cell >=
+              u_dut.u_perf_monitor.lane_frames[0][k].first_cell) begin
+        overlapped++;
+        break;
+      end
+    end
+  end
+  $display(
+      "INPUT RATE SHORT frames: %0d memory and %0d satellite seen of %0d and %0d sent; memory cells from cycle %0d to %0d, satellite cells from %0d to %0d; %0d memory frames overlapped by satellite frames",
+      u_dut.u_perf_monitor.lane_frames[0].size(), u_dut.u_perf_monitor.lane_frames[1].size(),
+      sent[0], sent[1], lane_first[0], lane_last[0], lane_first[1], lane_last[1], overlapped);
+  $display(
+      "INPUT RATE SHORT satellite port: %0d cells in %0d port cycles from the first to the last",
+      u_sat.valid_cycles, u_sat.last_valid_cycle - u_sat.first_valid_cycle + 1);
+  tb_check(
+      u_sat.valid_cycles != 0 &&
+               u_sat.valid_cycles == u_sat.last_valid_cycle - u_sat.first_valid_cycle + 1,
+      "the satellite port was idle between its first and last cell");
+  tb_check(overlapped != 0, "no memory frame met satellite cells at the demapper");
+  tb_info($sformatf(
+          "stalls with no frame in assembly: %0d at the demapper, %0d at the bit deinterleaver",
+          u_dut.u_perf_monitor.cell_stalls_outside,
+          u_dut.u_perf_monitor.llr_stalls_outside
+          ));
+  tb_info($sformatf(
+          "header or table beats of one lane refused while the other lane's frame was in assembly: %0d at the demapper, %0d at the bit deinterleaver; %0d cycles of chunk backpressure from the pool",
+          u_dut.u_perf_monitor.cell_header_holds,
+          u_dut.u_perf_monitor.llr_header_holds,
+          u_dut.u_perf_monitor.chunk_stalls
+          ));
+endtask
+
 task automatic run_perf_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -426,6 +735,7 @@ task automatic run_perf_test(input string name, output bit found);
     "hazard_share": test_hazard_share();
     "input_rate": test_input_rate("top_input");
     "input_rate_memory": test_input_rate("top_input_memory");
+    "input_rate_short": test_input_rate_short();
     default: found = 1'b0;
   endcase
 endtask

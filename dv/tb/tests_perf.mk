@@ -3,4 +3,5 @@ TOP_TESTS += \
 	hazard_share \
 	input_rate \
 	input_rate_memory \
+	input_rate_short \
 	throughput
