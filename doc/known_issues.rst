@@ -9,7 +9,25 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails.
+``input_rate_short`` fails in both builds. It sends short frames of every
+modulation on both lanes at once, satellite frames back to back at one cell a
+satellite cycle, and the demapper refuses cells inside frames of both lanes.
+Every record still matches the model and no satellite cell or frame is lost,
+because the satellite FIFO takes up the refused cycles. The cause was not
+examined. The figures come from ``make test-top-input_rate_short`` and ``make
+test-top-input_rate_short TB_CONFIG=large``.
+
+- ``test-top input_rate_short``: in the small build the demapper input refused
+  cells for 1,714 cycles in 26 of the 53 frames, 14 memory and 12 satellite
+  frames of most modulations. The longest run was 124 cycles, in frame 43
+  (satellite lane, stream 1, short 4096-QAM). The bit deinterleaver input
+  refused LLRs for 1,730 cycles, also at most 124 in a row in frame 43. The
+  pool held chunks back for 4,721 cycles in all.
+- ``test-top-large input_rate_short``: in the large build the demapper input
+  refused cells for 24 cycles in 3 of the 53 frames, all satellite frames. The
+  longest run was 5 cycles, in frame 37 (stream 7, short 16APSK), and runs of
+  5 also came in frames 44 and 47. The bit deinterleaver input refused LLRs
+  for 5 cycles in a row in frame 44 (satellite lane, stream 6, short QPSK).
 
 Surviving mutants
 -----------------
@@ -119,12 +137,9 @@ These do not fail a test today.
   for each of the four, with gaps of 2,414 to 23,834 cycles, so the gap
   check covers the other four frames (65 cycles each) in the small build,
   against all eight in the large build (65 to 71 cycles).
-- Short frames on both lanes were not tested for the input rate. A trial
-  with short unrotated frames on both lanes of the small build saw the pool
-  hold chunks back for 1,359 cycles, and the demapper then refused cells for
-  11 to 133 cycles in five memory frames and two satellite frames. The
-  committed input-rate tests, ``input_rate_rotated`` among them, use normal
-  frames. The cause was not examined.
+- ``input_rate``, ``input_rate_memory`` and ``input_rate_rotated`` use
+  normal frames only. Short frames on both lanes are tested by
+  ``input_rate_short``, which fails (see Failing tests).
 - Rotated frames: the LLRs of a rotated frame that ends with TABLE (a
   satellite frame, BITS other than 2, 4, 6 or 8, or a basis out of range) are
   not specified, and the input-path bench checks only that such a frame ends

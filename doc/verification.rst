@@ -82,6 +82,38 @@ scenario             seeds   case
 ``rot_reset_mid``    51, 52  a core reset among the cells of a rotated frame
 ===================  ======  ==================================================================
 
+Input-rate tests
+----------------
+
+The demapper and the bit deinterleaver must take one cell a cycle for a whole
+frame at every modulation. The top-level input-rate tests watch both inputs
+through a monitor bound into ``mgz_top``. A frame runs from its first cell
+offered to its last cell taken, and a beat refused in that span counts
+against the frame of its own lane. The monitor keeps each frame's refused
+cycles and its longest run of consecutive refused cycles at each input. Every
+test fails on any refused cycle inside a frame and on a frame that does not
+reach the demapper whole, and compares every record with the model.
+
+======================  ======================================================
+test                    frames
+======================  ======================================================
+``input_rate``          normal frames of every modulation on both lanes at
+                        once, also checking the gap between memory frames
+``input_rate_memory``   the same frames on the memory lane alone, back to back
+``input_rate_rotated``  rotated normal frames of every size on the memory lane
+                        while the satellite lane sends
+``input_rate_short``    short frames on every stream of the build: square
+                        QPSK to 4096-QAM, 8PSK, 16APSK, 32APSK and the four
+                        rotated sizes on the memory lane, and the nine
+                        satellite modulations back to back at one cell a
+                        satellite cycle, 53 frames in all, so that the pool
+                        turns over
+======================  ======================================================
+
+``input_rate_short`` prints each frame's longest refused run and the worst of
+all (``INPUT RATE SHORT``), and fails unless every frame of the case reaches
+the demapper exactly once. It fails in both builds (:doc:`known_issues`).
+
 Running
 -------
 
