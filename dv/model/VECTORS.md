@@ -56,6 +56,13 @@ index 2 spent, and the frames around it decode.
 from three hard modes of 4096-QAM (normal rate 3/4 and 9/10, short rate 3/4,
 near their thresholds), which take 10 to 30 iterations in the model with CAP
 and BUDGET at 30, so that the pool fills.
+`top_input_short_<build>` hold short frames on every stream of the small (2)
+or large (8) build, the first half of the streams memory and the rest
+satellite: 26 memory frames (square QPSK to 4096-QAM in DVB-T2 style, 8PSK,
+16APSK and 32APSK in DVB-S2 style and the four rotated sizes, twice each, the
+second rotated round with random weights) and 27 satellite frames (the nine
+satellite modulations three times). Every frame converges after 2 to 4
+iterations in the model, with no BCH correction.
 `summary.txt` of each generated folder gives the model's iterations, stop
 reason, BCH result and error code of every frame, then the totals (see
 below).
