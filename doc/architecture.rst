@@ -193,6 +193,15 @@ step from its sign, 448 comparators a cell. The thresholds are ``R``, ``3R``,
 ``-4j*R`` is made as ``~K >= 4j*R``. ``e*e*R`` is picked one-hot from the odd
 square multiples of ``R``, and ``2c*K`` is added from the bits of ``c``.
 
+The rows and the columns are two instances of one module
+(``mgz_demap_rotated_side``), side 0 for the rows and side 1 for the columns.
+From stage 3 to stage 8 a side forms its own keys, thresholds, counts and slot
+metrics. It takes three values from the other side: the linear coefficient
+for its keys (``G`` for the rows), the quadratic coefficient times 1, 3, 5 and
+7 for its thresholds (``R`` to ``7R``), and that coefficient's odd square
+multiples for ``e*e*R``. The multiples of ``X / 2``, which both sides read,
+are formed once, in ``mgz_demap_rotated``.
+
 The eight label-bit minima of a side come from one tree of compare-selects
 (``mgz_demap_minima``). For 256-QAM, label bits 0 to 2 never split two
 neighbouring slots, and bit 3 groups slots ``4m`` and ``4m + 3`` for value 1

@@ -362,6 +362,15 @@ Once the common FIFO took any depth, the demapper's output queue became an
 instance of it and ``mgz_demap_queue.sv`` was deleted. The line of M50 went
 with that file, so its row left the table.
 
+The rows and columns of class 2 then became two instances of one side module
+(``mgz_demap_rotated_side.sv``), and the constants that both modules share
+moved into the package. The line of M53 moved into the side module and that
+of M55 further down the package, and both rows carry their new lines. ``make
+mutants MUTANT_UNITS=demap MUTANT_JOBS=2`` on that RTL killed all seven
+demapper rows that it runs, in 6 minutes of wall time. M51, M53, M54 and M55
+failed first in the same runs as in the table below, and M22, M36 and M49 in
+``qpsk_seq`` seed 1. ``dv/mutants/equiv.sh M52`` proved M52 equivalent again.
+
 ==================  ====  ======  =================  ======  =================
 unit                rows  killed  proved equivalent  waived  test
 ==================  ====  ======  =================  ======  =================
@@ -666,33 +675,36 @@ The report lists the files of rotated constellations one by one
 (``COV_FILES``). The unit benches alone, ``make test-inpath`` and ``make
 test-cellin`` merged, give the same figures for them:
 
-=================================  ==================  ==================
-file                               lines               branches
-=================================  ==================  ==================
-``demap/mgz_demap.sv``             156/156 100.0%      64/64 100.0%
-``demap/mgz_demap_rotated.sv``     418/435 96.1%       60/66 90.9%
-``demap/mgz_demap_scale.sv``       63/63 100.0%        28/28 100.0%
-``common/mgz_fifo.sv``             24/24 100.0%        20/20 100.0%
-``cellin/mgz_cellin_lane_out.sv``  108/108 100.0%      38/38 100.0%
-``bitdi/mgz_bitdi.sv``             194/194 100.0%      54/54 100.0%
-=================================  ==================  ==================
+===================================  ==================  ==================
+file                                 lines               branches
+===================================  ==================  ==================
+``demap/mgz_demap.sv``               156/156 100.0%      64/64 100.0%
+``demap/mgz_demap_rotated.sv``       84/90 93.3%         24/28 85.7%
+``demap/mgz_demap_rotated_side.sv``  213/213 100.0%      26/26 100.0%
+``demap/mgz_demap_scale.sv``         63/63 100.0%        28/28 100.0%
+``common/mgz_fifo.sv``               24/24 100.0%        20/20 100.0%
+``cellin/mgz_cellin_lane_out.sv``    108/108 100.0%      38/38 100.0%
+``bitdi/mgz_bitdi.sv``               194/194 100.0%      54/54 100.0%
+===================================  ==================  ==================
 
 Every line and branch of ``mgz_demap_rotated.sv`` that these runs left unhit
 lies in a function arm that ends in a ``return``: the first two arms of
-``half_code`` and the upper arms of ``half_product``, ``scaled_term``,
-``key_parts``, ``weigh_piece`` and ``multiple_terms``. These arms run, since
-each function's body is counted more often than its other arm, by the calls
-that took the early one. Verilator 5.052 counts no arm whose body ends in a
-``return`` inside a function, and a small test module showed a count of 0
-for such an arm that ran. They stay in the figures, since they are not
-unreachable. These figures were taken on an earlier form of the rotated
-demapper, before its minimum trees and sum functions moved into
-``mgz_demap_minima.sv`` and ``mgz_demap_pkg.sv``. An uncalled function of that
-form was excluded then, and the final form has no such function, so the
-exclusion was taken out again. The figures of the final RTL are those of the
-final CI run, where it finished. The row of ``mgz_fifo.sv`` was taken from
-``make test-inpath`` alone, after the demapper's output queue became an
-instance of the common FIFO, and counts both of its instances.
+``half_code`` and the upper arms of ``half_product``, ``scaled_term`` and
+``weigh_piece``. These arms run, since each function's body is counted more
+often than its other arm, by the calls that took the early one. Verilator
+5.052 counts no arm whose body ends in a ``return`` inside a function, and a
+small test module showed a count of 0 for such an arm that ran. They stay in
+the figures, since they are not unreachable. The folder figures were taken on
+an earlier form of the rotated demapper, before its minimum trees and sum
+functions moved into ``mgz_demap_minima.sv`` and ``mgz_demap_pkg.sv``. An
+uncalled function of that form was excluded then, and the final form has no
+such function, so the exclusion was taken out again. The figures of the final
+RTL are those of the final CI run, where it finished. The rows of
+``mgz_demap_rotated.sv``, ``mgz_demap_rotated_side.sv`` and ``mgz_fifo.sv``
+were taken from ``make test-inpath`` alone, after the demapper's output queue
+became an instance of the common FIFO and the rows and columns of class 2 two
+instances of the side module. The row of ``mgz_fifo.sv`` counts both of the
+FIFO's instances.
 
 The run fails when a bench or a test fails and is not listed in
 :doc:`known_issues`, when a figure is below its target or a cover point is

@@ -39,6 +39,7 @@ common/mgz_sync.sv
 demap/mgz_demap.sv
 demap/mgz_demap_minima.sv
 demap/mgz_demap_rotated.sv
+demap/mgz_demap_rotated_side.sv
 demap/mgz_demap_scale.sv
 ldpc/mgz_ldpc.sv
 ldpc/mgz_ldpc_correct.sv

@@ -28,8 +28,9 @@ COV_VFLAGS = --coverage-line --coverage-user -CFLAGS $(UNIT_CFLAGS)
 cov_file = +verilator+coverage+file+$(1)
 
 # files whose own figures and unhit lines and branches the report lists
-COV_FILES ?= rtl/demap/mgz_demap.sv rtl/demap/mgz_demap_rotated.sv rtl/demap/mgz_demap_scale.sv \
-	rtl/common/mgz_fifo.sv rtl/cellin/mgz_cellin_lane_out.sv rtl/bitdi/mgz_bitdi.sv
+COV_FILES ?= rtl/demap/mgz_demap.sv rtl/demap/mgz_demap_rotated.sv rtl/demap/mgz_demap_rotated_side.sv \
+	rtl/demap/mgz_demap_scale.sv rtl/common/mgz_fifo.sv rtl/cellin/mgz_cellin_lane_out.sv \
+	rtl/bitdi/mgz_bitdi.sv
 
 .PHONY: coverage coverage-units coverage-top coverage-report test-verilator
 

@@ -10,6 +10,32 @@ package mgz_demap_pkg;
   localparam int unsigned LOWER_SUM_W = SPLIT_W + $clog2(PARTS + 1);
   localparam int unsigned FACTOR_W = 9;
 
+  // Class 2 has 16 slots on each side, the rows and the columns, and its
+  // stages are counted from the demapper's input stage.
+  localparam int unsigned LEVELS = 16;
+  localparam int unsigned HALF_LEVELS = LEVELS / 2;
+  localparam int unsigned BASIS_W = 12;
+  localparam int unsigned SCALED_W = mgz_pkg::IQ_W + mgz_pkg::CSI_W;
+  localparam int unsigned SCALED_PIECES = 4;
+  localparam int unsigned SCALED_PIECE_W = SCALED_W / SCALED_PIECES;
+  localparam int unsigned TERM_W = SCALED_PIECE_W + BASIS_W + 1;
+  localparam int unsigned COEF_W = 32;
+  localparam int unsigned CURVE_W = 31;
+  localparam int unsigned ODD_W = 29;
+  localparam int unsigned ST_PROJECT = 1;
+  localparam int unsigned ST_COEF = 2;
+  localparam int unsigned ST_LINEAR = 3;
+  localparam int unsigned ST_KEY_LOWER = 4;
+  localparam int unsigned ST_KEY = 5;
+  localparam int unsigned ST_COUNT = 6;
+  localparam int unsigned ST_BASE = 7;
+  localparam int unsigned ST_METRIC = 8;
+  localparam int unsigned ST_PAIR = 9;
+  localparam int unsigned ST_QUAD = 10;
+
+  // h - 1, with h = bits / 2 bits per axis
+  typedef logic [1:0] half_t;
+
   typedef logic [METRIC_W-1:0] word_t;
   typedef logic [PARTS-1:0][METRIC_W-1:0] parts_t;
   typedef logic [LOWER_SUM_W-1:0] lower_sum_t;

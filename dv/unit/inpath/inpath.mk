@@ -11,6 +11,7 @@ INPATH_RTL := \
   rtl/demap/mgz_demap.sv \
   rtl/demap/mgz_demap_minima.sv \
   rtl/demap/mgz_demap_rotated.sv \
+  rtl/demap/mgz_demap_rotated_side.sv \
   rtl/demap/mgz_demap_scale.sv \
   rtl/bitdi/mgz_bitdi_plan.sv \
   rtl/bitdi/mgz_bitdi_queue.sv \
