@@ -291,13 +291,6 @@ Missed targets
   (``pool_invariants``), but the induction step with them did not finish:
   the ownership step at depth 1 was stopped after 16 minutes without an
   answer, and the order step after 19 minutes (:doc:`verification`).
-- The pool's order checker numbers ends and admissions modulo 32. A frame
-  that waits for the decoder while 31 other frames end, aborted ones
-  included, or for the output unit while 31 more frames of its stream are
-  admitted, is then ordered wrongly, so ``a_decode_order`` or
-  ``a_out_order`` can report a false error or miss a real one. Whether a
-  test reaches such a wait was not checked. The order proofs exclude it by a
-  harness rule.
 - The pool proofs hold flush, pause and bypass off, keep frame fields other
   than stream, lane, size and a 4-bit index at zero, and leave the stores, the
   readback window and the first-touch and hard-decision ports idle. The same

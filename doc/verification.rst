@@ -828,18 +828,21 @@ simulation. They state that:
   its head, its tail and every link, and no subslot stands in two places
 - a normal frame holds quarter 0 of its slot alone, and short frames the
   other quarters
-- in the order proofs, the checker's end, decode and admission numbers of any
-  two waiting frames are ordered as the frames stand in the pool's queues
+- in the order proofs, the checker's order of ends, decodes and admissions
+  agrees with the order in which the frames stand in the pool's queues, and
+  any two frames still held have exactly one admission order
 
-The checker numbers ends, decodes and admissions modulo 32, so it orders two
-frames correctly only while neither has waited through 31 such events.
-Decodes cannot pile up that far, because the order queue holds every frame
-taken after a waiting one. Ends and admissions can, because an aborted frame
-takes a number and leaves no entry behind. The order invariants therefore rest
-on two harness rules: an end chunk is offered only while every frame waiting
-for the decoder ended fewer than 31 ends ago, and a slot request only while
-every frame of its stream still held was admitted fewer than 30 admissions
-ago. Neither rule can bind within the depths below.
+The checker keeps the order of ends, decodes and admissions as one bit for
+each ordered pair of subslots (three matrices of 24 by 24 bits in the large
+build and 12 by 12 in the small one). A subslot that ends, is taken by the
+decoder or is granted becomes younger than every other subslot of that
+matrix, so the order of two waiting frames holds however many events pass
+between them. A sequence number modulo 2^n was not used, because no width
+follows from the pool's limits. A finished frame waits in its stream's done
+queue for as long as the output ring stays full, and meanwhile the stream's
+satellite frames can be admitted and dropped, each taking a number and
+leaving no entry behind. The order proofs therefore carry no rule on the age
+of a waiting frame.
 
 The ownership and order proofs stay bounded, because the induction with these
 invariants did not finish. Earlier attempts without them, ``abc pdr`` and
@@ -880,12 +883,13 @@ proof              depth  case it must contain                         first rea
                           again, a pop and a free
 =================  =====  ===========================================  ==================
 
-All seven pass (``make formal``). On two cores of the shared 8-core machine
-(``taskset -c 2,3``), at a load average of about 18, their CPU times were 140
-seconds for the ownership proof, 33, 33 and 77 for the decoder, BCH and output
-proofs, 103 for the reach check, 104 for the invariant check and 23 for the
-answer proof, with wall times within 6 seconds of these. Each has a limit of
-1,800 seconds in ``pool.sby``, and the invariant check one of 900.
+All seven pass (``make formal``). Run two at a time on two cores of the
+shared 8-core machine (``taskset -c 6`` and ``taskset -c 7``), at a load
+average of about 10, their CPU times were 72 seconds for the ownership proof,
+15, 16 and 52 for the decoder, BCH and output proofs, 26 for the reach check,
+41 for the invariant check and 11 for the answer proof. Their wall times were
+up to 2.6 times as long, because other runs shared those cores. Each has a
+limit of 1,800 seconds in ``pool.sby``, and the invariant check one of 900.
 
 
 Gate-level simulation

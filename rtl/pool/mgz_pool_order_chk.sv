@@ -40,10 +40,16 @@ module mgz_pool_order_chk
     input logic            [SUBSLOT_W-1:0] out_pool_free_subslot
 );
 
+  // bit [i][j] of each order matrix is set when subslot j was admitted, ended
+  // or taken by the decoder after subslot i. Unlike a wrapping sequence
+  // number, the pair order stays right however long a frame waits.
+  localparam int unsigned SUB_IDX_W = $clog2(SUBSLOTS);
+  typedef logic [SUBSLOTS-1:0][SUBSLOTS-1:0] pair_order_t;
+
   sub_track_t [SUBSLOTS-1:0] track_q;
-  logic [STREAMS-1:0][AGE_W-1:0] admit_count_q;
-  logic [AGE_W-1:0] end_count_q;
-  logic [AGE_W-1:0] decode_count_q;
+  pair_order_t admit_before_q;
+  pair_order_t end_before_q;
+  pair_order_t decode_before_q;
   logic alloc_take_q;
   mgz_alloc_req_t alloc_req_q;
   logic [1:0][STREAMS-1:0] flush_q;
@@ -79,6 +85,18 @@ module mgz_pool_order_chk
     return 32'(subslot) < SUBSLOTS;
   endfunction
 
+  // the subslot becomes the youngest of its matrix
+  function automatic pair_order_t stamp_last(input pair_order_t order,
+                                             input logic [SUB_IDX_W-1:0] subslot);
+    pair_order_t stamped;
+    stamped = order;
+    for (int i = 0; i < SUBSLOTS; i++) begin
+      stamped[subslot][i] = 1'b0;
+      stamped[i][subslot] = 32'(i) != 32'(subslot);
+    end
+    return stamped;
+  endfunction
+
   // a subslot that holds no frame, or one that the pool may have let go of
   // without a sign at its ports (an aborted or a flushed frame)
   function automatic logic vacant(input sub_track_t entry);
@@ -94,9 +112,9 @@ module mgz_pool_order_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_q <= '0;
-      admit_count_q <= '0;
-      end_count_q <= '0;
-      decode_count_q <= '0;
+      admit_before_q <= '0;
+      end_before_q <= '0;
+      decode_before_q <= '0;
       alloc_take_q <= 1'b0;
       alloc_req_q <= '0;
       flush_q <= '0;
@@ -125,8 +143,7 @@ module mgz_pool_order_chk
         track_q[grant_sub].stream <= alloc_req_q.frame.stream;
         track_q[grant_sub].is_short <= alloc_req_q.frame.is_short;
         track_q[grant_sub].index <= alloc_req_q.frame.index;
-        track_q[grant_sub].admit_seq <= admit_count_q[STREAM_IDX_W'(alloc_req_q.frame.stream)];
-        admit_count_q[STREAM_IDX_W'(alloc_req_q.frame.stream)] <= admit_count_q[STREAM_IDX_W'(alloc_req_q.frame.stream)] + 1'b1;
+        admit_before_q <= stamp_last(admit_before_q, SUB_IDX_W'(grant_sub));
       end
 
       if (chunk_end && in_range(chunk_sub)) begin
@@ -135,15 +152,13 @@ module mgz_pool_order_chk
           CHUNK_END_ERROR: track_q[chunk_sub].state <= ST_ENDED_ERROR;
           default:         track_q[chunk_sub].state <= ST_ENDED;
         endcase
-        track_q[chunk_sub].end_seq <= end_count_q;
-        end_count_q <= end_count_q + 1'b1;
+        end_before_q <= stamp_last(end_before_q, SUB_IDX_W'(chunk_sub));
       end
 
       if (seq_take && in_range(seq_sub)) begin
         track_q[seq_sub].state <= ST_DECODING;
         track_q[seq_sub].discardable <= 1'b0;
-        track_q[seq_sub].decode_seq <= decode_count_q;
-        decode_count_q <= decode_count_q + 1'b1;
+        decode_before_q <= stamp_last(decode_before_q, SUB_IDX_W'(seq_sub));
       end
 
       if (seq_pool_decoded_valid && in_range(seq_pool_decoded.subslot)) begin
@@ -207,9 +222,8 @@ module mgz_pool_order_chk
           (pool_seq_frame.frame.index == track_q[seq_sub].index) &&
           (pool_seq_frame.frame.is_short == track_q[seq_sub].is_short);
       for (int i = 0; i < SUBSLOTS; i++) begin
-        if ((track_q[i].state == ST_ENDED) && !track_q[i].discardable && older(
-                track_q[i].end_seq, track_q[seq_sub].end_seq, end_count_q
-            )) begin
+        if ((track_q[i].state == ST_ENDED) && !track_q[i].discardable &&
+            end_before_q[i][SUB_IDX_W'(seq_sub)]) begin
           seq_oldest = 1'b0;
         end
       end
@@ -228,9 +242,8 @@ module mgz_pool_order_chk
       bch_fields = (pool_bch_frame.frame.stream == track_q[bch_sub].stream) &&
           (pool_bch_frame.frame.index == track_q[bch_sub].index);
       for (int i = 0; i < SUBSLOTS; i++) begin
-        if (((track_q[i].state == ST_DECODING) || (track_q[i].state == ST_DECODED)) && older(
-                track_q[i].decode_seq, track_q[bch_sub].decode_seq, decode_count_q
-            )) begin
+        if (((track_q[i].state == ST_DECODING) || (track_q[i].state == ST_DECODED)) &&
+            decode_before_q[i][SUB_IDX_W'(bch_sub)]) begin
           bch_oldest = 1'b0;
         end
       end
@@ -254,15 +267,14 @@ module mgz_pool_order_chk
         (pool_out_head.frame.index == head_entry.index) &&
         (pool_out_head.frame.is_short == head_entry.is_short);
     head_oldest = 1'b1;
-    for (int i = 0; i < SUBSLOTS; i++) begin
-      if (live(
-              track_q[i]
-          ) && (track_q[i].stream == out_pool_pop_stream) && older(
-              track_q[i].admit_seq,
-              head_entry.admit_seq,
-              admit_count_q[STREAM_IDX_W'(out_pool_pop_stream)]
-          )) begin
-        head_oldest = 1'b0;
+    if (in_range(head_sub)) begin
+      for (int i = 0; i < SUBSLOTS; i++) begin
+        if (live(
+                track_q[i]
+            ) && (track_q[i].stream == out_pool_pop_stream) &&
+                admit_before_q[i][SUB_IDX_W'(head_sub)]) begin
+          head_oldest = 1'b0;
+        end
       end
     end
   end

@@ -190,11 +190,7 @@ module mgz_pool_formal
       for (int i = 0; i < SUBSLOTS; i++) begin
         if ((u_chk.track_q[i].state == ST_FILLING) &&
             (u_chk.track_q[i].stream == u_chk.track_q[bitdi_pool_chunk.subslot].stream) &&
-            older(
-                u_chk.track_q[i].admit_seq,
-                u_chk.track_q[bitdi_pool_chunk.subslot].admit_seq,
-                u_chk.admit_count_q[STREAM_IDX_W'(u_chk.track_q[i].stream)]
-            )) begin
+            u_chk.admit_before_q[i][bitdi_pool_chunk.subslot]) begin
           chunk_first = 1'b0;
         end
       end
@@ -316,11 +312,6 @@ module mgz_pool_formal
   function automatic logic live_frame(input sub_track_t entry);
     return (entry.state != ST_FREE) && (entry.state != ST_ABORTED) && !entry.discardable &&
         (entry.state != ST_DRAINING);
-  endfunction
-
-  function automatic logic [AGE_W-1:0] age(input logic [AGE_W-1:0] seq,
-                                           input logic [AGE_W-1:0] count);
-    return AGE_W'(count - seq);
   endfunction
 
   // where each subslot sits in the chunk, decode, order and done queues
@@ -680,80 +671,35 @@ module mgz_pool_formal
   end
 
 `ifndef POOL_ANY_END_ORDER
-  // The checker numbers ends and admissions modulo 32, so its order checks
-  // hold only while no waiting frame is 31 events old. The order proofs let
-  // an end or a request in only below that age.
-  for (genvar i = 0; i < SUBSLOTS; i++) begin : g_age
-    logic [AGE_W-1:0] end_age;
-    logic [AGE_W-1:0] decode_age;
-    logic [AGE_W-1:0] admit_age;
+  for (genvar i = 0; i < SUBSLOTS; i++) begin : g_frame
     logic ended;
     logic decoding;
     logic live;
 
-    assign end_age = age(u_chk.track_q[i].end_seq, u_chk.end_count_q);
-    assign decode_age = age(u_chk.track_q[i].decode_seq, u_chk.decode_count_q);
-    assign admit_age = age(
-        u_chk.track_q[i].admit_seq, u_chk.admit_count_q[STREAM_IDX_W'(u_chk.track_q[i].stream)]
-    );
     assign ended = u_chk.track_q[i].state == ST_ENDED;
     assign decoding = (u_chk.track_q[i].state == ST_DECODING) ||
         (u_chk.track_q[i].state == ST_DECODED);
     assign live = live_frame(u_chk.track_q[i]);
-
-    always_comb begin
-      if (bitdi_pool_valid && (bitdi_pool_chunk.kind != CHUNK_DATA) && ended) begin
-        m_end_age : assume (end_age < AGE_W'(31));
-      end
-      if (cellin_pool_alloc_valid && live &&
-          (u_chk.track_q[i].stream == cellin_pool_alloc_req.frame.stream)) begin
-        m_admit_age : assume (admit_age < AGE_W'(30));
-      end
-      if (rst_n && ended) begin
-        i_end_age : assert (end_age != '0);
-      end
-      if (rst_n && decoding) begin
-        i_decode_age :
-        assert ((decode_age != '0) &&
-                (32'(decode_age) + 32'(order_pos[i]) <= 32'(u_pool.order_count_q)));
-      end
-      if (rst_n && live) begin
-        i_admit_age : assert (admit_age != '0);
-      end
-      if (rst_n && live && pool_cellin_alloc_rsp_valid &&
-          (u_chk.track_q[i].stream == u_chk.alloc_req_q.frame.stream)) begin
-        i_admit_age_granting : assert (admit_age < AGE_W'(31));
-      end
-    end
   end
 
-  // ends, decodes and admissions of any two frames in the order of the queues
+  // the checker's order of ends, decodes and admissions against the queues
   for (genvar i = 0; i < SUBSLOTS; i++) begin : g_first
     for (genvar j = 0; j < SUBSLOTS; j++) begin : g_second
       if (i != j) begin : g_pair
         always_comb begin
-          if (rst_n && g_age[i].ended && g_age[j].ended && (rank[i] < rank[j])) begin
-            i_end_order :
-            assert (older(u_chk.track_q[i].end_seq, u_chk.track_q[j].end_seq, u_chk.end_count_q));
+          if (rst_n && g_frame[i].ended && g_frame[j].ended && (rank[i] < rank[j])) begin
+            i_end_order : assert (u_chk.end_before_q[i][j] && !u_chk.end_before_q[j][i]);
           end
-          if (rst_n && g_age[i].decoding && g_age[j].decoding && (order_pos[i] < order_pos[j])) begin
-            i_decode_order :
-            assert (older(
-                u_chk.track_q[i].decode_seq, u_chk.track_q[j].decode_seq, u_chk.decode_count_q
-            ));
+          if (rst_n && g_frame[i].decoding && g_frame[j].decoding &&
+              (order_pos[i] < order_pos[j])) begin
+            i_decode_order : assert (u_chk.decode_before_q[i][j] && !u_chk.decode_before_q[j][i]);
           end
-          if (rst_n && g_age[i].live && g_age[j].live &&
-              (u_chk.track_q[i].stream == u_chk.track_q[j].stream)) begin
-            i_admit_distinct : assert (u_chk.track_q[i].admit_seq != u_chk.track_q[j].admit_seq);
+          if (rst_n && g_frame[i].live && g_frame[j].live) begin
+            i_admit_pair : assert (u_chk.admit_before_q[i][j] != u_chk.admit_before_q[j][i]);
           end
-          if (rst_n && g_age[i].live && g_age[j].live &&
+          if (rst_n && g_frame[i].live && g_frame[j].live &&
               (u_chk.track_q[i].stream == u_chk.track_q[j].stream) && (rank[i] < rank[j])) begin
-            i_admit_order :
-            assert (older(
-                u_chk.track_q[i].admit_seq,
-                u_chk.track_q[j].admit_seq,
-                u_chk.admit_count_q[STREAM_IDX_W'(u_chk.track_q[i].stream)]
-            ));
+            i_admit_order : assert (u_chk.admit_before_q[i][j]);
           end
         end
       end
