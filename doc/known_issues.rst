@@ -290,7 +290,7 @@ Missed targets
   checker's record of each frame, checked bounded at depth 8
   (``pool_invariants``), but the induction step with them did not finish:
   the ownership step at depth 1 was stopped after 16 minutes without an
-  answer, and the order step after 19 minutes (:doc:`verification`).
+  answer, and the order step after 20 minutes (:doc:`verification`).
 - The pool proofs hold flush, pause and bypass off, keep frame fields other
   than stream, lane, size and a 4-bit index at zero, and leave the stores, the
   readback window and the first-touch and hard-decision ports idle. The same

@@ -829,8 +829,9 @@ simulation. They state that:
 - a normal frame holds quarter 0 of its slot alone, and short frames the
   other quarters
 - in the order proofs, the checker's order of ends, decodes and admissions
-  agrees with the order in which the frames stand in the pool's queues, and
-  any two frames still held have exactly one admission order
+  agrees with the order in which the frames stand in the pool's queues, any
+  two frames still held have exactly one admission order, and no subslot is
+  older than itself
 
 The checker keeps the order of ends, decodes and admissions as one bit for
 each ordered pair of subslots (three matrices of 24 by 24 bits in the large
@@ -859,9 +860,11 @@ a queue is full. With the full set, the step at depth 1 of the ownership proof
 Bitwuzla on bit-vector state, were stopped after 3 and 4 minutes, and
 ``abc pdr`` on the same set after 10 minutes, at frame 8 without converging.
 The step of the order proofs (task ``order_step``, with every property and
-invariant, Bitwuzla) was stopped after 19 minutes without an answer. Neither
-task is run by ``make formal``. Instead ``pool_invariants`` checks every invariant and
-property together, bounded at depth 8.
+invariant, Bitwuzla) was stopped after 20 minutes on one core without an
+answer. Without the invariant that no subslot is older than itself, it
+failed within a minute on ``a_bch_order``, from a state that reset cannot
+reach. Neither task is run by ``make formal``. Instead ``pool_invariants``
+checks every invariant and property together, bounded at depth 8.
 
 A bounded proof covers every trace up to its depth. The reach check shows the
 step at which each case first occurs, and every bound includes the cases its
@@ -887,7 +890,7 @@ All seven pass (``make formal``). Run two at a time on two cores of the
 shared 8-core machine (``taskset -c 6`` and ``taskset -c 7``), at a load
 average of about 10, their CPU times were 72 seconds for the ownership proof,
 15, 16 and 52 for the decoder, BCH and output proofs, 26 for the reach check,
-41 for the invariant check and 11 for the answer proof. Their wall times were
+76 for the invariant check and 11 for the answer proof. Their wall times were
 up to 2.6 times as long, because other runs shared those cores. Each has a
 limit of 1,800 seconds in ``pool.sby``, and the invariant check one of 900.
 

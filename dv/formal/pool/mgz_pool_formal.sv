@@ -680,6 +680,15 @@ module mgz_pool_formal
     assign decoding = (u_chk.track_q[i].state == ST_DECODING) ||
         (u_chk.track_q[i].state == ST_DECODED);
     assign live = live_frame(u_chk.track_q[i]);
+
+    // no subslot is older than itself
+    always_comb begin
+      if (rst_n) begin
+        i_order_self :
+        assert (!u_chk.end_before_q[i][i] && !u_chk.decode_before_q[i][i] &&
+                !u_chk.admit_before_q[i][i]);
+      end
+    end
   end
 
   // the checker's order of ends, decodes and admissions against the queues
