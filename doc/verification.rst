@@ -888,11 +888,11 @@ proof              depth  case it must contain                         first rea
 
 All seven pass (``make formal``). Run two at a time on two cores of the
 shared 8-core machine (``taskset -c 6`` and ``taskset -c 7``), at a load
-average of about 10, their CPU times were 72 seconds for the ownership proof,
-15, 16 and 52 for the decoder, BCH and output proofs, 26 for the reach check,
-76 for the invariant check and 11 for the answer proof. Their wall times were
-up to 2.6 times as long, because other runs shared those cores. Each has a
-limit of 1,800 seconds in ``pool.sby``, and the invariant check one of 900.
+average of about 6, their CPU times were 89 seconds for the ownership proof,
+15, 16 and 59 for the decoder, BCH and output proofs, 26 for the reach check,
+76 for the invariant check and 10 for the answer proof, with wall times within
+3 seconds of these. Each has a limit of 1,800 seconds in ``pool.sby``, and
+the invariant check one of 900.
 
 
 Gate-level simulation
