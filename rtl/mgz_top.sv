@@ -131,6 +131,7 @@ module mgz_top
   logic seq_pool_ready;
   logic pool_seq_slot_free;
   logic seq_pool_ft_valid;
+  logic seq_pool_ft_read;
   logic [SUBSLOT_W-1:0] seq_pool_ft_subslot;
   logic [GROUP_W-1:0] seq_pool_ft_group;
   logic [CIRC_SIZE*LLR_W-1:0] pool_ldpc_ft_data;
@@ -388,6 +389,7 @@ module mgz_top
       .seq_pool_ready             (seq_pool_ready),
       .pool_seq_slot_free         (pool_seq_slot_free),
       .seq_pool_ft_valid          (seq_pool_ft_valid),
+      .seq_pool_ft_read           (seq_pool_ft_read),
       .seq_pool_ft_subslot        (seq_pool_ft_subslot),
       .seq_pool_ft_group          (seq_pool_ft_group),
       .pool_ldpc_ft_data          (pool_ldpc_ft_data),
@@ -434,6 +436,7 @@ module mgz_top
       .seq_pool_ready        (seq_pool_ready),
       .pool_seq_slot_free    (pool_seq_slot_free),
       .seq_pool_ft_valid     (seq_pool_ft_valid),
+      .seq_pool_ft_read      (seq_pool_ft_read),
       .seq_pool_ft_subslot   (seq_pool_ft_subslot),
       .seq_pool_ft_group     (seq_pool_ft_group),
       .seq_pool_decoded_valid(seq_pool_decoded_valid),

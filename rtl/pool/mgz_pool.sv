@@ -29,6 +29,7 @@ module mgz_pool
     input logic seq_pool_ready,
     output logic pool_seq_slot_free,
     input logic seq_pool_ft_valid,
+    input logic seq_pool_ft_read,
     input logic [SUBSLOT_W-1:0] seq_pool_ft_subslot,
     input logic [GROUP_W-1:0] seq_pool_ft_group,
     output logic [CIRC_SIZE*LLR_W-1:0] pool_ldpc_ft_data,
@@ -253,7 +254,7 @@ module mgz_pool
   assign ft_slot_p0 = slot_of(seq_pool_ft_subslot);
   assign chunk_slot_p0 = slot_of(chunk_head.subslot);
   assign chunk_write_p0 = chunk_head_valid && chunk_head.kind == CHUNK_DATA &&
-      !(seq_pool_ft_valid && ft_slot_p0 == chunk_slot_p0);
+      !(seq_pool_ft_read && ft_slot_p0 == chunk_slot_p0);
   assign chunk_end_ok_p0 = chunk_head_valid && chunk_head.kind == CHUNK_END_OK;
   assign chunk_end_error_p0 = chunk_head_valid && chunk_head.kind == CHUNK_END_ERROR;
   assign chunk_abort_p0 = chunk_head_valid && chunk_head.kind == CHUNK_END_ABORT &&
@@ -579,7 +580,7 @@ module mgz_pool
   ) u_llr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ft_valid_p0      (seq_pool_ft_valid),
+      .ft_valid_p0      (seq_pool_ft_read),
       .ft_slot_p0       (ft_slot_p0),
       .ft_addr_p0       (row_of(seq_pool_ft_subslot[1:0], seq_pool_ft_group)),
       .pool_ldpc_ft_data(pool_ldpc_ft_data),
@@ -630,7 +631,9 @@ module mgz_pool
       .rb_data_p3         (rb_hd_data_p3)
   );
 
-  // readback on free cycles; an address outside the store reads 0
+  // Readback on free cycles; an address outside the store reads 0. A
+  // readback waits for the whole of a first-touch run, whose later cycles
+  // take the group from the read register that a readback would load.
   assign rb_slot_p0 = slot_of(regs_pool_rb_req.subslot);
   assign rb_addr_p0 = row_of(regs_pool_rb_req.subslot[1:0], regs_pool_rb_req.group);
   assign rb_in_range_p0 = 32'(regs_pool_rb_req.subslot) < SUBSLOTS &&

@@ -30,7 +30,9 @@ module mgz_pool_chk
     input mgz_slot_frame_t pool_seq_frame,
     input logic seq_pool_ready,
     input logic seq_pool_ft_valid,
+    input logic seq_pool_ft_read,
     input logic [SUBSLOT_W-1:0] seq_pool_ft_subslot,
+    input logic [GROUP_W-1:0] seq_pool_ft_group,
     input logic ldpc_pool_hd_valid,
     input logic [SUBSLOT_W-1:0] ldpc_pool_hd_subslot,
     input logic seq_pool_decoded_valid,
@@ -287,7 +289,20 @@ module mgz_pool_chk
   // store ports
   a_ft_before_chunk :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chunk_write_p0 && seq_pool_ft_valid |-> !same_slot_write);
+    chunk_write_p0 && seq_pool_ft_read |-> !same_slot_write);
+  a_ft_read_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_pool_ft_read |-> seq_pool_ft_valid);
+  // a first-touch cycle without a read takes the group read for its run
+  a_ft_run_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pool_ft_valid && !seq_pool_ft_read |->
+      $past(
+      seq_pool_ft_valid
+  ) && $stable(
+      seq_pool_ft_subslot
+  ) && $stable(
+      seq_pool_ft_group
+  ));
   a_readback_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_pool_rb_valid && pool_regs_rb_ready && !regs_pool_rb_req.hard_decisions |->

@@ -104,7 +104,8 @@ module mgz_pool_llr
   assign read_word_p1 = slot_rdata[read_slot_p1];
 
   // A readback reuses the first-touch group register. The pool never starts
-  // both reads in one cycle, and the decoder takes its group in stage 2 only.
+  // both reads in one cycle. The decoder takes its group in stage 2, and
+  // keeps taking it from the register for the rest of a first-touch run.
   always_ff @(posedge clk) begin
     if (ft_valid_p1 || rb_valid_p1) begin
       read_group_p2 <= read_word_p1;

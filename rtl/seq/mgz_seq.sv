@@ -11,6 +11,7 @@ module mgz_seq
     output logic                              seq_pool_ready,
     input  logic                              pool_seq_slot_free,
     output logic                              seq_pool_ft_valid,
+    output logic                              seq_pool_ft_read,
     output logic            [  SUBSLOT_W-1:0] seq_pool_ft_subslot,
     output logic            [    GROUP_W-1:0] seq_pool_ft_group,
     output logic                              seq_pool_decoded_valid,
@@ -612,11 +613,17 @@ module mgz_seq
   logic issue_valid_q;
   mgz_issue_t issue_q;
 
+  // A first-touch run reads the pool once, in its first cycle. The later
+  // quarters and repeats of the run take the same group, which the pool holds.
+  logic ft_read_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_q <= 1'b0;
+      ft_read_q     <= 1'b0;
     end else begin
       issue_valid_q <= go;
+      ft_read_q     <= go && !cont_q && issue_n.first_touch;
     end
   end
 
@@ -630,6 +637,7 @@ module mgz_seq
   assign seq_ldpc_issue = issue_q;
   assign seq_ldpc_squash = squash_q;
   assign seq_pool_ft_valid = issue_valid_q & issue_q.first_touch;
+  assign seq_pool_ft_read = ft_read_q;
   assign seq_pool_ft_subslot = issue_q.subslot;
   assign seq_pool_ft_group = issue_q.group;
   assign seq_regs_idle = !front_valid_q && !back_valid_q && (inflight_q == '0) && !issue_valid_q;

@@ -33,6 +33,7 @@ module mgz_seq_formal
 
   logic seq_pool_ready;
   logic seq_pool_ft_valid;
+  logic seq_pool_ft_read;
   logic [SUBSLOT_W-1:0] seq_pool_ft_subslot;
   logic [GROUP_W-1:0] seq_pool_ft_group;
   logic seq_pool_decoded_valid;
@@ -60,6 +61,7 @@ module mgz_seq_formal
       .seq_pool_ready        (seq_pool_ready),
       .pool_seq_slot_free    (pool_seq_slot_free),
       .seq_pool_ft_valid     (seq_pool_ft_valid),
+      .seq_pool_ft_read      (seq_pool_ft_read),
       .seq_pool_ft_subslot   (seq_pool_ft_subslot),
       .seq_pool_ft_group     (seq_pool_ft_group),
       .seq_pool_decoded_valid(seq_pool_decoded_valid),

@@ -82,6 +82,7 @@ module mgz_pool_formal
       .seq_pool_ready             (seq_pool_ready),
       .pool_seq_slot_free         (pool_seq_slot_free),
       .seq_pool_ft_valid          (1'b0),
+      .seq_pool_ft_read           (1'b0),
       .seq_pool_ft_subslot        ('0),
       .seq_pool_ft_group          ('0),
       .pool_ldpc_ft_data          (pool_ldpc_ft_data),

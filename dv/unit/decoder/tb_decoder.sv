@@ -79,6 +79,7 @@ module tb_decoder
   logic seq_pool_ready;
   logic pool_seq_slot_free;
   logic seq_pool_ft_valid;
+  logic seq_pool_ft_read;
   logic [SUBSLOT_W-1:0] seq_pool_ft_subslot;
   logic [GROUP_W-1:0] seq_pool_ft_group;
   logic [CIRC_SIZE*LLR_W-1:0] pool_ldpc_ft_data;
@@ -111,6 +112,7 @@ module tb_decoder
       .seq_pool_ready        (seq_pool_ready),
       .pool_seq_slot_free    (pool_seq_slot_free),
       .seq_pool_ft_valid     (seq_pool_ft_valid),
+      .seq_pool_ft_read      (seq_pool_ft_read),
       .seq_pool_ft_subslot   (seq_pool_ft_subslot),
       .seq_pool_ft_group     (seq_pool_ft_group),
       .seq_pool_decoded_valid(seq_pool_decoded_valid),
@@ -154,18 +156,23 @@ module tb_decoder
     regs_seq_desc_rd_data <= desc_stage_q;
   end
 
-  // pool model: first-touch reads two cycles after the request, hard-decision
-  // store with a lane mask by lane mod 4
+  // pool model: first-touch reads two cycles after the request, the group
+  // held until the next read, hard-decision store with a lane mask by lane
+  // mod 4
   logic [CIRC_SIZE*LLR_W-1:0] ft_stage_q;
+  logic ft_stage_valid_q;
 
   always_ff @(posedge clk) begin
-    if (seq_pool_ft_valid) begin
+    ft_stage_valid_q <= seq_pool_ft_read;
+    if (seq_pool_ft_read) begin
       ft_stage_q <= llr_mem[slot_frame[int'(seq_pool_ft_subslot)]*GROUPS_NORMAL+
           int'(seq_pool_ft_group)];
     end else begin
       ft_stage_q <= 'x;
     end
-    pool_ldpc_ft_data <= ft_stage_q;
+    if (ft_stage_valid_q) begin
+      pool_ldpc_ft_data <= ft_stage_q;
+    end
   end
 
   longint hd_writes[MAX_FRAMES];

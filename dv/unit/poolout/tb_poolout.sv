@@ -49,6 +49,7 @@ module tb_poolout
   logic seq_ready;
   logic slot_free;
   logic ft_valid;
+  logic ft_read;
   logic [SUBSLOT_W-1:0] ft_subslot;
   logic [GROUP_W-1:0] ft_group;
   logic [CIRC_SIZE*LLR_W-1:0] ft_data;
@@ -145,6 +146,7 @@ module tb_poolout
       .seq_pool_ready             (seq_ready),
       .pool_seq_slot_free         (slot_free),
       .seq_pool_ft_valid          (ft_valid),
+      .seq_pool_ft_read           (ft_read),
       .seq_pool_ft_subslot        (ft_subslot),
       .seq_pool_ft_group          (ft_group),
       .pool_ldpc_ft_data          (ft_data),

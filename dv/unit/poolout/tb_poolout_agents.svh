@@ -191,6 +191,8 @@ endtask
 
 // decoder stand-in: first-touch reads, hard decisions, decoded report
 logic [CIRC_SIZE-1:0] hd_write_mask[HD_WORDS];
+// first-touch cycles that take the group held since their run's read
+int ft_runs_held = 0;
 
 initial begin
   for (int w = 0; w < HD_WORDS; w++) begin
@@ -223,10 +225,21 @@ task automatic seq_loop();
 
     for (int g = 0; g < groups; g++) begin
       if (tb_filled[sub][g]) begin
+        // a run reads in its first cycle and takes the held group after it
         ft_valid   = 1;
+        ft_read    = 1;
         ft_subslot = SUBSLOT_W'(sub);
         ft_group   = GROUP_W'(g);
         @(negedge clk);
+        ft_read = 0;
+        repeat ($urandom_range(
+            0, 1
+        ) == 0 ? 0 : $urandom_range(
+            1, 7
+        )) begin
+          ft_runs_held++;
+          @(negedge clk);
+        end
         ft_valid = 0;
         if ($urandom_range(0, 2) == 0) @(negedge clk);
       end
@@ -280,6 +293,7 @@ initial begin
   forever begin
     seq_ready = 0;
     ft_valid = 0;
+    ft_read = 0;
     hd_valid = 0;
     decoded_valid = 0;
     wait (rst_n);
@@ -590,6 +604,8 @@ int chunk_blocked = 0;
 int readback_waits = 0;
 int deep_done_queue = 0;
 int both_reads = 0;
+// chunk writes to the slot of a first-touch run in its cycles after the read
+int run_writes = 0;
 int pending_free = -1;
 bit pending_out_free = 0;
 bit check_index = 0;
@@ -636,7 +652,11 @@ always @(posedge clk) begin
     end
     if (rb_valid && !rb_ready) readback_waits++;
     if ($countones(head_valid) > 1) deep_done_queue++;
-    if (ft_valid && u_pool.chunk_write_p0) both_reads++;
+    if (ft_read && u_pool.chunk_write_p0) both_reads++;
+    if (ft_valid && !ft_read && u_pool.chunk_write_p0 &&
+        ft_subslot[SUBSLOT_W-1:2] == u_pool.chunk_head.subslot[SUBSLOT_W-1:2]) begin
+      run_writes++;
+    end
   end
 end
 

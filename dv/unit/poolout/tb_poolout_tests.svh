@@ -501,6 +501,8 @@ initial begin
            releases_seen);
   $display("cycles: chunk held by first touch %0d, chunk and first touch together %0d,",
            chunk_blocked, both_reads);
+  $display("        first touch on the held group %0d, chunk written to that slot meanwhile %0d,",
+           ft_runs_held, run_writes);
   $display("        readback waiting %0d, several streams with done frames %0d", readback_waits,
            deep_done_queue);
   if (errors != errors_in_tests) begin
