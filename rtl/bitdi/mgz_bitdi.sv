@@ -22,7 +22,7 @@ module mgz_bitdi
   localparam int unsigned STRIDED_GROUPS = 72;
   localparam int unsigned WAYS = MAX_BITS_PER_CELL;
   localparam int unsigned SLOT_W = $clog2(2 * CHUNK_LANES);
-  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QUEUE_DEPTH = 64;
   localparam int unsigned QUEUE_MARGIN = 4;
 
   // table set words

@@ -130,7 +130,7 @@ module mgz_bitdi_chk
 endmodule
 
 bind mgz_bitdi mgz_bitdi_chk #(
-    .QUEUE_DEPTH(16)
+    .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_bitdi_chk (
     .clk(clk),
     .rst_n(rst_n),
