@@ -51,6 +51,9 @@ module mgz_demap
   localparam int unsigned QUEUE_MARGIN = 17;
   localparam int unsigned QUEUE_DEPTH = STAGES + QUEUE_MARGIN;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  // at one beat a cycle a beat stays STAGES + 1 cycles, so a header or table
+  // beat waits while more than one beat stands in the queue beyond that
+  localparam int unsigned GAP_LIMIT = STAGES + 2;
 
   // table set words
   localparam int unsigned TW_MOD = 0;
@@ -93,8 +96,15 @@ module mgz_demap
   logic [QUEUE_COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // input stage
-  assign demap_cellin_ready = occupancy_q < QUEUE_COUNT_W'(QUEUE_DEPTH);
+  // Input stage. While beats arrive every cycle, each cycle that the bit
+  // deinterleaver stalls leaves one more beat in the queue. Header and table
+  // beats therefore wait until the queue has caught up, so the backlog is
+  // given back between frames, and cells are taken while there is room.
+  logic input_gap_beat;
+
+  assign input_gap_beat = cellin_demap_beat.kind == BEAT_HDR || cellin_demap_beat.kind == BEAT_TBL;
+  assign demap_cellin_ready = input_gap_beat ? occupancy_q < QUEUE_COUNT_W'(GAP_LIMIT) :
+      occupancy_q < QUEUE_COUNT_W'(QUEUE_DEPTH);
   assign accept = cellin_demap_valid && demap_cellin_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

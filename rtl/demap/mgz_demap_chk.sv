@@ -98,6 +98,13 @@ module mgz_demap_chk
   assert property (@(posedge clk) disable iff (!rst_n) occupancy <= QUEUE_COUNT_W'(QUEUE_DEPTH))
   else $error("demap credit count out of range");
 
+  // a header or table beat enters only behind no more beats than one a cycle
+  // keeps in the pipeline and the queue
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && cellin_demap_beat.kind inside {BEAT_HDR, BEAT_TBL} |->
+        occupancy <= QUEUE_COUNT_W'(STAGES + 1))
+  else $error("demap took a header or table beat behind a backlog");
+
   // the demapper keeps beat kinds and order
   assert property (@(posedge clk) disable iff (!rst_n) demap_bitdi_valid |-> !$isunknown(
       demap_bitdi_beat.kind
