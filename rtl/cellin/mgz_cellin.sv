@@ -361,19 +361,39 @@ module mgz_cellin
       .out_lane_empty       (mem_out_empty)
   );
 
-  // demapper port, the satellite lane first, but a beat once offered stays
-  // until it is taken
-  assign select_sat = held_mem_q ? 1'b0 : sat_out_valid;
-  assign cellin_demap_valid = sat_out_valid || mem_out_valid;
+  // Demapper port, the satellite lane first, but a beat once offered stays
+  // until it is taken. A header is followed by its first two table words at
+  // once. The bit deinterleaver may hold a header while the column-row frame
+  // before it on the same lane leaves its delay line, and then refuses the
+  // second beat behind the header, which must therefore not be a cell of
+  // the other lane.
+  logic [1:0] run_left_q;
+  logic run_sat_q;
+  logic run_active;
+  logic beat_take;
+
+  assign run_active = run_left_q != '0;
+  assign select_sat = run_active ? run_sat_q : !held_mem_q && sat_out_valid;
+  assign cellin_demap_valid = run_active ? (run_sat_q ? sat_out_valid : mem_out_valid) :
+      sat_out_valid || mem_out_valid;
   assign cellin_demap_beat = select_sat ? sat_out_beat : mem_out_beat;
   assign sat_out_ready = demap_cellin_ready && select_sat;
   assign mem_out_ready = demap_cellin_ready && !select_sat;
+  assign beat_take = cellin_demap_valid && demap_cellin_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_mem_q <= 1'b0;
+      run_left_q <= '0;
+      run_sat_q  <= 1'b0;
     end else begin
       held_mem_q <= !select_sat && mem_out_valid && !demap_cellin_ready;
+      if (beat_take && cellin_demap_beat.kind == BEAT_HDR) begin
+        run_left_q <= 2'd2;
+        run_sat_q  <= select_sat;
+      end else if (beat_take && run_active) begin
+        run_left_q <= run_left_q - 2'd1;
+      end
     end
   end
 

@@ -206,6 +206,28 @@ module mgz_cellin_chk
   cover property (@(posedge clk) disable iff (!rst_n)
     beat_fire && (cellin_demap_beat.kind == BEAT_ABORT));
 
+  // the two beats after a header are its own first table words, offered in
+  // the cycles right after it and kept until they are taken
+  logic [1:0] header_run_q;
+  mgz_lane_e header_lane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_run_q  <= '0;
+      header_lane_q <= LANE_MEM;
+    end else if (beat_fire && cellin_demap_beat.kind == BEAT_HDR) begin
+      header_run_q  <= 2'd2;
+      header_lane_q <= cellin_demap_beat.lane;
+    end else if (beat_fire && header_run_q != '0) begin
+      header_run_q <= header_run_q - 2'd1;
+    end
+  end
+
+  header_run_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    header_run_q != '0 |-> cellin_demap_valid && cellin_demap_beat.lane == header_lane_q
+      && cellin_demap_beat.kind == BEAT_TBL);
+
   // q weight outside rotated frames, with the class read from the beats
   logic [1:0] port_rotated_q;
   mgz_cell_t beat_cell;

@@ -36,6 +36,8 @@ module mgz_cellin_lane_out
 
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_W = $clog2(FIFO_DEPTH);
+  // a header and the table words that leave with it
+  localparam int unsigned HEADER_RUN = 3;
   localparam int unsigned PREFETCH = 8;
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH);
 
@@ -244,8 +246,16 @@ module mgz_cellin_lane_out
     end
   end
 
-  // output fifo
-  assign out_demap_valid = (fifo_count_q != '0);
+  // Output fifo. A header waits until its first two table words stand
+  // behind it, wait in the read-ahead buffer or land there in this cycle.
+  // Words then move up one a cycle and follow the header with no gap, so
+  // the port can send the three back to back.
+  logic header_early;
+
+  assign header_early = fifo_q[fifo_head_q].kind == BEAT_HDR &&
+      (PREFETCH_W + 2)'(fifo_count_q) + (PREFETCH_W + 2)'(prefetch_count_q) +
+      (PREFETCH_W + 2)'(tbl_land) < (PREFETCH_W + 2)'(HEADER_RUN);
+  assign out_demap_valid = (fifo_count_q != '0) && !header_early;
   assign out_demap_beat = fifo_q[fifo_head_q];
   assign fifo_pop = out_demap_valid && demap_out_ready;
   assign out_lane_empty = (fifo_count_q == '0) && !tbl_active_q && !hold_valid_q;
