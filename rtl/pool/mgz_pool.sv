@@ -148,6 +148,9 @@ module mgz_pool
   logic [QPTR_W-1:0] decode_rd_q;
   logic [QCOUNT_W-1:0] decode_count_q;
   logic [SUB_IDX_W-1:0] decode_head;
+  logic [SUB_IDX_W-1:0] decode_head_q;
+  logic [SUB_IDX_W-1:0] decode_second;
+  logic decode_bypass;
   logic decode_push_p0;
   logic decode_pop_p0;
   logic decode_discard_p0;
@@ -305,7 +308,7 @@ module mgz_pool
 
   // decode queue, in order of frame end
   assign decode_push_p0 = chunk_end_ok_p0 || chunk_end_error_p0;
-  assign decode_head = decode_q[decode_rd_q];
+  assign decode_head = decode_head_q;
   assign decode_discard_p0 = decode_count_q != '0 && sub_discard_q[decode_head] &&
       !out_pool_free_valid && !chunk_abort_p0;
   assign decode_skip_p0 = decode_count_q != '0 && !sub_discard_q[decode_head] &&
@@ -340,6 +343,24 @@ module mgz_pool
       decode_q <= '0;
     end else if (decode_push_p0) begin
       decode_q[decode_wr_q] <= SUB_IDX_W'(chunk_head.subslot);
+    end
+  end
+
+  // The head entry is kept in its own register, as the order queue's is. Both
+  // candidates for the next head are read from registers, so that the pop,
+  // which the head itself decides, only selects between them.
+  assign decode_second = decode_q[qptr_next(decode_rd_q)];
+  assign decode_bypass = decode_push_p0 && (decode_pop_p0 ? decode_wr_q == qptr_next(
+      decode_rd_q
+  ) : decode_wr_q == decode_rd_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_head_q <= '0;
+    end else if (decode_bypass) begin
+      decode_head_q <= SUB_IDX_W'(chunk_head.subslot);
+    end else if (decode_pop_p0) begin
+      decode_head_q <= decode_second;
     end
   end
 

@@ -17,6 +17,9 @@ module mgz_pool_chk
     input logic [QPTR_W-1:0] order_rd_q,
     input logic [QCOUNT_W-1:0] order_count_q,
     input logic [SUB_IDX_W-1:0] order_head_q,
+    input logic [SUBSLOTS-1:0][SUB_IDX_W-1:0] decode_q,
+    input logic [QPTR_W-1:0] decode_rd_q,
+    input logic [SUB_IDX_W-1:0] decode_head_q,
     input mgz_stream_cfg_t [STREAMS-1:0] regs_all_stream_cfg,
     input logic cellin_pool_alloc_valid,
     input mgz_alloc_req_t cellin_pool_alloc_req,
@@ -392,10 +395,12 @@ module mgz_pool_chk
   a_order_out :
   assert property (@(posedge clk) disable iff (!rst_n) out_pool_pop_valid |-> out_in_order);
 
-  // the registered head of the order queue
+  // the registered heads of the order and decode queues
   a_order_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     order_count_q != '0 |-> order_head_q == order_q[order_rd_q]);
+  a_decode_head :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_head_q == decode_q[decode_rd_q]);
 
   // owner, order and loss properties of the formal harness
   mgz_pool_order_chk #(

@@ -499,6 +499,7 @@ module mgz_pool_formal
           u_pool.order_rd_q, 32'(order_passed)
       )));
       i_order_head : assert (u_pool.order_head_q == u_pool.order_q[u_pool.order_rd_q]);
+      i_decode_head : assert (u_pool.decode_head_q == u_pool.decode_q[u_pool.decode_rd_q]);
       i_bch_count : assert (32'(bch_held) <= BCH_FRAMES);
       i_answer : assert (pool_cellin_alloc_rsp_valid == u_chk.alloc_take_q);
       i_answer_range :
