@@ -29,6 +29,7 @@ module mgz_pool
     input logic seq_pool_ready,
     output logic pool_seq_slot_free,
     input logic seq_pool_ft_valid,
+    input logic seq_pool_ft_read,
     input logic [SUBSLOT_W-1:0] seq_pool_ft_subslot,
     input logic [GROUP_W-1:0] seq_pool_ft_group,
     output logic [CIRC_SIZE*LLR_W-1:0] pool_ldpc_ft_data,
@@ -147,6 +148,9 @@ module mgz_pool
   logic [QPTR_W-1:0] decode_rd_q;
   logic [QCOUNT_W-1:0] decode_count_q;
   logic [SUB_IDX_W-1:0] decode_head;
+  logic [SUB_IDX_W-1:0] decode_head_q;
+  logic [SUB_IDX_W-1:0] decode_second;
+  logic decode_bypass;
   logic decode_push_p0;
   logic decode_pop_p0;
   logic decode_discard_p0;
@@ -253,7 +257,7 @@ module mgz_pool
   assign ft_slot_p0 = slot_of(seq_pool_ft_subslot);
   assign chunk_slot_p0 = slot_of(chunk_head.subslot);
   assign chunk_write_p0 = chunk_head_valid && chunk_head.kind == CHUNK_DATA &&
-      !(seq_pool_ft_valid && ft_slot_p0 == chunk_slot_p0);
+      !(seq_pool_ft_read && ft_slot_p0 == chunk_slot_p0);
   assign chunk_end_ok_p0 = chunk_head_valid && chunk_head.kind == CHUNK_END_OK;
   assign chunk_end_error_p0 = chunk_head_valid && chunk_head.kind == CHUNK_END_ERROR;
   assign chunk_abort_p0 = chunk_head_valid && chunk_head.kind == CHUNK_END_ABORT &&
@@ -304,7 +308,7 @@ module mgz_pool
 
   // decode queue, in order of frame end
   assign decode_push_p0 = chunk_end_ok_p0 || chunk_end_error_p0;
-  assign decode_head = decode_q[decode_rd_q];
+  assign decode_head = decode_head_q;
   assign decode_discard_p0 = decode_count_q != '0 && sub_discard_q[decode_head] &&
       !out_pool_free_valid && !chunk_abort_p0;
   assign decode_skip_p0 = decode_count_q != '0 && !sub_discard_q[decode_head] &&
@@ -339,6 +343,24 @@ module mgz_pool
       decode_q <= '0;
     end else if (decode_push_p0) begin
       decode_q[decode_wr_q] <= SUB_IDX_W'(chunk_head.subslot);
+    end
+  end
+
+  // The head entry is kept in its own register, as the order queue's is. Both
+  // candidates for the next head are read from registers, so that the pop,
+  // which the head itself decides, only selects between them.
+  assign decode_second = decode_q[qptr_next(decode_rd_q)];
+  assign decode_bypass = decode_push_p0 && (decode_pop_p0 ? decode_wr_q == qptr_next(
+      decode_rd_q
+  ) : decode_wr_q == decode_rd_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_head_q <= '0;
+    end else if (decode_bypass) begin
+      decode_head_q <= SUB_IDX_W'(chunk_head.subslot);
+    end else if (decode_pop_p0) begin
+      decode_head_q <= decode_second;
     end
   end
 
@@ -579,7 +601,7 @@ module mgz_pool
   ) u_llr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .ft_valid_p0      (seq_pool_ft_valid),
+      .ft_valid_p0      (seq_pool_ft_read),
       .ft_slot_p0       (ft_slot_p0),
       .ft_addr_p0       (row_of(seq_pool_ft_subslot[1:0], seq_pool_ft_group)),
       .pool_ldpc_ft_data(pool_ldpc_ft_data),
@@ -630,7 +652,9 @@ module mgz_pool
       .rb_data_p3         (rb_hd_data_p3)
   );
 
-  // readback on free cycles; an address outside the store reads 0
+  // Readback on free cycles; an address outside the store reads 0. A
+  // readback waits for the whole of a first-touch run, whose later cycles
+  // take the group from the read register that a readback would load.
   assign rb_slot_p0 = slot_of(regs_pool_rb_req.subslot);
   assign rb_addr_p0 = row_of(regs_pool_rb_req.subslot[1:0], regs_pool_rb_req.group);
   assign rb_in_range_p0 = 32'(regs_pool_rb_req.subslot) < SUBSLOTS &&

@@ -17,6 +17,9 @@ module mgz_pool_chk
     input logic [QPTR_W-1:0] order_rd_q,
     input logic [QCOUNT_W-1:0] order_count_q,
     input logic [SUB_IDX_W-1:0] order_head_q,
+    input logic [SUBSLOTS-1:0][SUB_IDX_W-1:0] decode_q,
+    input logic [QPTR_W-1:0] decode_rd_q,
+    input logic [SUB_IDX_W-1:0] decode_head_q,
     input mgz_stream_cfg_t [STREAMS-1:0] regs_all_stream_cfg,
     input logic cellin_pool_alloc_valid,
     input mgz_alloc_req_t cellin_pool_alloc_req,
@@ -30,7 +33,9 @@ module mgz_pool_chk
     input mgz_slot_frame_t pool_seq_frame,
     input logic seq_pool_ready,
     input logic seq_pool_ft_valid,
+    input logic seq_pool_ft_read,
     input logic [SUBSLOT_W-1:0] seq_pool_ft_subslot,
+    input logic [GROUP_W-1:0] seq_pool_ft_group,
     input logic ldpc_pool_hd_valid,
     input logic [SUBSLOT_W-1:0] ldpc_pool_hd_subslot,
     input logic seq_pool_decoded_valid,
@@ -287,7 +292,20 @@ module mgz_pool_chk
   // store ports
   a_ft_before_chunk :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chunk_write_p0 && seq_pool_ft_valid |-> !same_slot_write);
+    chunk_write_p0 && seq_pool_ft_read |-> !same_slot_write);
+  a_ft_read_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_pool_ft_read |-> seq_pool_ft_valid);
+  // a first-touch cycle without a read takes the group read for its run
+  a_ft_run_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_pool_ft_valid && !seq_pool_ft_read |->
+      $past(
+      seq_pool_ft_valid
+  ) && $stable(
+      seq_pool_ft_subslot
+  ) && $stable(
+      seq_pool_ft_group
+  ));
   a_readback_free_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_pool_rb_valid && pool_regs_rb_ready && !regs_pool_rb_req.hard_decisions |->
@@ -377,10 +395,12 @@ module mgz_pool_chk
   a_order_out :
   assert property (@(posedge clk) disable iff (!rst_n) out_pool_pop_valid |-> out_in_order);
 
-  // the registered head of the order queue
+  // the registered heads of the order and decode queues
   a_order_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     order_count_q != '0 |-> order_head_q == order_q[order_rd_q]);
+  a_decode_head :
+  assert property (@(posedge clk) disable iff (!rst_n) decode_head_q == decode_q[decode_rd_q]);
 
   // owner, order and loss properties of the formal harness
   mgz_pool_order_chk #(
