@@ -56,15 +56,16 @@ coverage-units:
 	@set -o pipefail; BUILD=$(BUILD) $(if $(COV_UNITS_FROM),RUN_TESTS_FROM=$(COV_DIR)/units.start) \
 	  dv/run_tests.sh $(COV_UNIT_SUITES) | tee $(COV_DIR)/units.log
 
-# the top-level build runs a few tests only, so its C++ is compiled without
-# optimization, which takes a fraction of the time of the default
-COV_TB_CFLAGS ?= -O0
+# the top-level build's C++ is compiled without optimization, which takes a
+# fraction of the time of the default, except for the files that evaluate the
+# design, where the tests spend their time (fast_path.mk)
+COV_TB_MAKEFILE := dv/coverage/fast_path.mk
 
-$(COV_TB)/Vtb: $(TB_SOURCES) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv)
+$(COV_TB)/Vtb: $(TB_SOURCES) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv) $(COV_TB_MAKEFILE)
 	@mkdir -p $(@D)
 	@touch $(@D)/build.start
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) --coverage-line --coverage-user -j $(COV_JOBS) \
-	  --build-jobs $(COV_JOBS) -CFLAGS $(COV_TB_CFLAGS) -Mdir $(@D) \
+	  --build-jobs $(COV_JOBS) -MAKEFLAGS --file=$(abspath $(COV_TB_MAKEFILE)) -Mdir $(@D) \
 	  $(call tb_files,small) > $(@D)/build.log 2>&1 || \
 	  { tail -n 20 $(@D)/build.log; rm -f $@; exit 1; }
 	@touch -r $(@D)/build.start $@
