@@ -8,8 +8,10 @@ BUILDS := large small
 # one C++ file for each piece of Verilator's output, so that a model's
 # compiles spread over the cores; with build jobs given, Verilator otherwise
 # merges them into one file a job, and one such file of the decoder bench
-# compiled for over 20 minutes
-VERILATOR_SPLIT := --output-groups 0 --output-split-cfuncs 20000
+# compiled for over 20 minutes. The runtime files that every model compiles
+# are cached in the build folder (dv/runtime_cache.mk).
+VERILATOR_SPLIT := --output-groups 0 --output-split-cfuncs 20000 -MAKEFLAGS --file=$(abspath dv/runtime_cache.mk)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_FLAGS := rtl/lint/verible_format.flags
