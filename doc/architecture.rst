@@ -73,6 +73,18 @@ assembles chunks of 24 consecutive lanes of one group. Chunks are written
 whole into the slot's banks (`Bit deinterleaver`_). First-touch reads of the
 decoder always win over chunk writes to the same slot.
 
+The four short frames of a normal slot share its banks, so the first touches
+of a short frame being decoded hold back the chunks of a short frame filling
+another quarter of the same slot. A first-touch run (the four quarters of a
+circulant in the small build, and a group repeated within a layer) therefore
+reads the pool once, in its first cycle, and the later cycles of the run take
+the group from the pool's read register, which a readback does not load
+until the run has ended. A short frame then costs at most one pool cycle per
+column group, 45 in all, and in the small build at most one cycle in four.
+If every quarter read the pool again, the first layers of a short frame would
+hold the chunk queue for up to 180 cycles in a row, long enough for the
+demapper to refuse cells of both lanes.
+
 The sequencer issues one circulant a cycle. A column group's first touch in a
 frame reads the pool, later ones read the APP memory. Each group has a counter
 of writes in flight, and a circulant waits only if its own group has one. The
@@ -110,6 +122,15 @@ with a queue of four beats towards the demapper. The stage reads the frame's
 so that they follow the header without a gap, and takes the lane's header,
 cell and abort beats around them. Every cell beat leaves with a second weight
 for Q (``csi_q``), which is a copy of ``csi`` except in rotated frames.
+
+The satellite lane goes first at the demapper port, but a beat once offered
+stays until it is taken. A header is offered only once its first two table
+words stand behind it in the stage's queue, wait in the read-ahead buffer
+or land there in that cycle, so that they can follow it without a gap, and
+the port then sends the three back to back. The bit deinterleaver holds a header while the
+column-row frame before it on the same lane leaves the column delay line,
+and meanwhile takes one more beat and refuses the next. Those two beats are
+therefore table words of the same frame and never a cell of the other lane.
 
 Rotated frames
 ~~~~~~~~~~~~~~
@@ -232,10 +253,20 @@ channel-state weights are inside its metric. Each bit keeps its own copy of
 the weight, loaded only while the bit is used.
 
 The output queue (``mgz_demap_queue``) holds 36 beats, the 19 of the pipeline
-and 17 more, in flops. The input is ready while fewer than 36 beats are in the
+and 17 more, in flops. A cell is taken while fewer than 36 beats are in the
 pipeline and the queue together, so the pipeline always finds room, and a
 refused header or table beat at the bit deinterleaver holds the input after
 the 17 beats beyond those in flight. The queue's pointers wrap at 36.
+
+A header or table beat is taken only while at most 20 beats are in the
+pipeline and the queue, as many as a steady flow of one beat a cycle keeps
+there. With both lanes busy the input takes a beat every cycle, so every
+cycle in which the bit deinterleaver stalls leaves one more beat in the
+queue, and only a cycle without a beat takes it out again. Without the rule
+the stalls behind column-row headers and at first-touch reads add up over
+many frames until the 17 spare entries are full, and cells are then refused
+in the middle of frames. With it the backlog is given back between frames,
+by refusing header and table beats, which delays no cell of a frame.
 
 Bit deinterleaver
 -----------------
@@ -264,6 +295,15 @@ input has no slot stall, and the bound checker asserts that no chunk or
 run-end piece ever completes over a full slot. A chunk that a run boundary
 splits (column start, twist wrap or column end) is merged in the boundary
 store described below.
+
+The chunk queue holds 64 chunks in a RAM and counts as full at 60, which
+leaves room for the chunks already on their way. Both lanes together bring
+at most 0.75 chunks a cycle (4096-QAM cells at one a cycle on the memory lane
+and one every two cycles on the satellite lane). In the large build the
+first-touch reads of a short frame can hold the pool for a cycle each, back
+to back, so up to 34 chunks can build up while the 45 column groups of a
+short frame are first read, where a queue of 16 entries fills up and stops
+the input.
 
 Parity reordering
 ~~~~~~~~~~~~~~~~~
@@ -497,6 +537,7 @@ satellite FIFO              4,096 x 44                 one write, one read
 parity row store            8 banks x 288 x 72         one write, one read each
 boundary store data         2 x 48 x 144               one write, one read
 parity word queues          4 x 16 x 86                one write, one read each
+chunk queue                 64 x 163                   one write, one read
 ==========================  =========================  ==========================
 
 The parity row store has two banks for each parity stream and two streams for
@@ -504,4 +545,4 @@ each input lane, and the boundary store one data RAM for each input lane. The
 bit deinterleaver keeps in flops its chunk registers, column gathers and slots
 (about 23,000 flops for both lanes), transposers (6,912), parity word queues
 (about 5,500) and boundary tags. Synthesis of the unit (``make synth-bitdi``)
-gives 56,090 flops and 86 fakeregfile_64x64 macros.
+gives 52,160 flops and 89 fakeregfile_64x64 macros.

@@ -9,25 +9,7 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-``input_rate_short`` fails in both builds. It sends short frames of every
-modulation on both lanes at once, satellite frames back to back at one cell a
-satellite cycle, and the demapper refuses cells inside frames of both lanes.
-Every record still matches the model and no satellite cell or frame is lost,
-because the satellite FIFO takes up the refused cycles. The cause was not
-examined. The figures come from ``make test-top-input_rate_short`` and ``make
-test-top-input_rate_short TB_CONFIG=large``.
-
-- ``test-top input_rate_short``: in the small build the demapper input refused
-  cells for 1,714 cycles in 26 of the 53 frames, 14 memory and 12 satellite
-  frames of most modulations. The longest run was 124 cycles, in frame 43
-  (satellite lane, stream 1, short 4096-QAM). The bit deinterleaver input
-  refused LLRs for 1,730 cycles, also at most 124 in a row in frame 43. The
-  pool held chunks back for 4,721 cycles in all.
-- ``test-top-large input_rate_short``: in the large build the demapper input
-  refused cells for 24 cycles in 3 of the 53 frames, all satellite frames. The
-  longest run was 5 cycles, in frame 37 (stream 7, short 16APSK), and runs of
-  5 also came in frames 44 and 47. The bit deinterleaver input refused LLRs
-  for 5 cycles in a row in frame 44 (satellite lane, stream 6, short QPSK).
+No test of ``make test`` fails.
 
 Surviving mutants
 -----------------
@@ -115,12 +97,13 @@ Weaknesses
 
 These do not fail a test today.
 
-- In the large build (``make test-top-input_rate TB_CONFIG=large``) the bit
-  deinterleaver holds a memory frame's header until the column-row frame
-  before it has left the column delay line. It held 38 header or table beats
-  (20 of them while a satellite frame was in assembly), and the demapper in
-  turn refused 23. No cell is refused, so the input rate holds, but those
-  memory frames start up to 6 cycles later.
+- The bit deinterleaver holds a header until the column-row frame before it
+  on the same lane has left the column delay line, and the demapper gives the
+  backlog back by refusing header and table beats. No cell is refused, so the
+  input rate holds, but such frames start up to 6 cycles later. In ``make
+  test-top-input_rate TB_CONFIG=large`` each input refused 20 header or
+  table beats while the other lane's frame was in assembly, and in
+  ``input_rate_short`` 110 in either build.
 - In the small build with both lanes, seven of the eight back-to-back memory
   frames of ``input_rate`` wait for a slot, so the check of the gap between
   memory frames rests there on ``input_rate_memory``, which checks it on four
@@ -135,11 +118,8 @@ These do not fail a test today.
   first cell must instead come at most 93 cycles after the room returns (at
   the memory's fixed read latency of 4 cycles). It came 89 cycles after it
   for each of the four, with gaps of 2,414 to 23,834 cycles, so the gap
-  check covers the other four frames (65 cycles each) in the small build,
+  check covers the other four frames (65 to 71 cycles) in the small build,
   against all eight in the large build (65 to 71 cycles).
-- ``input_rate``, ``input_rate_memory`` and ``input_rate_rotated`` use
-  normal frames only. Short frames on both lanes are tested by
-  ``input_rate_short``, which fails (see Failing tests).
 - Rotated frames: the LLRs of a rotated frame that ends with TABLE (a
   satellite frame, BITS other than 2, 4, 6 or 8, or a basis out of range) are
   not specified, and the input-path bench checks only that such a frame ends
@@ -211,6 +191,21 @@ These do not fail a test today.
   move that frame's report. This was read off the harness and not confirmed
   by a trace. It bears on how far the bounded proofs model the decoder, not
   on the RTL.
+- The bit deinterleaver's chunk queue of 64 entries is sized for the
+  first-touch reads of one short frame in the large build, 45 reads back to
+  back against at most 0.75 chunks a cycle from both lanes, which leaves up
+  to 34 chunks queued. Several short frames decoded back to back in one pass
+  each (a cap of 1 or bypass), all in the normal slot that a lane is
+  filling, could hold the pool longer. That case was neither worked out nor
+  run. In the small build a run reads the pool at most one cycle in four,
+  which leaves 0.75 of the cycles for chunks, exactly the most that both
+  lanes bring with 4096-QAM on the memory lane and the satellite port at
+  225 MHz.
+- The demapper gives back a backlog only between frames. A bit deinterleaver
+  stall on a cell inside a frame still refuses that cell at its input: a
+  chunk queue beyond 60 entries, the strided parity guard, or the close of a
+  frame aborted behind a draining frame, which waits for the drain. None of
+  these came up in the input-rate tests.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved. At most
@@ -352,10 +347,10 @@ Missed targets
   short one). Sending them on a side port into a second table register set
   needs the bit deinterleaver to hold a second set too. Behind a column-row
   frame the next header also waits for the column delay line (see the first
-  weakness), so in the large build memory frames on the memory lane alone
-  came up to 71 cycles apart (``make test-top-input_rate_memory
-  TB_CONFIG=large``). That test leaves the cycles of a gap in which a beat
-  was refused out of its bound of 65, so it passes with these gaps.
+  weakness), so memory frames on the memory lane alone came up to 71 cycles
+  apart in both builds (``make test-top-input_rate_memory``). That test
+  leaves the cycles of a gap in which a beat was refused out of its bound of
+  65, so it passes with these gaps.
 - Accuracy: the 0.3 dB bound is measured on the reference model
   (``make accuracy``), which the decoder matches bit for bit on every tested
   frame, and not on RTL simulations of 500 frames a point. It is measured

@@ -112,7 +112,17 @@ test                    frames
 
 ``input_rate_short`` prints each frame's longest refused run and the worst of
 all (``INPUT RATE SHORT``), and fails unless every frame of the case reaches
-the demapper exactly once. It fails in both builds (:doc:`known_issues`).
+the demapper exactly once. It passes in both builds, with no cell refused at
+either input.
+
+The bound checkers assert the rules that these tests rest on in every
+simulation: the two beats after a header at the cell input's port are its
+own table words, offered without a gap (``header_run_back_to_back``), the
+demapper takes a header or table beat only behind at most 20 beats, and the
+pool reads a first-touch group only in the first cycle of its run and keeps
+the run's subslot and group after it (``a_ft_read_in_run``,
+``a_ft_run_held``). The pool bench holds first-touch runs of one to eight
+cycles and writes chunks to the run's slot meanwhile.
 
 Running
 -------
