@@ -80,6 +80,12 @@ both builds:
   the asynchronous cell port, both lanes at once, with whole-frame drops by
   cause and the frame index spent for every loss, and the next memory frame's
   header and tables read ahead while the current frame streams;
+- one cell a cycle into the demapper and the bit deinterleaver for the whole
+  of every frame, normal or short, on both lanes at once: a first-touch run of
+  the decoder reads the pool once, the chunk queue holds 64 chunks, and the
+  demapper takes header and table beats only once its queue has caught up, so
+  the stalls behind the pool and behind column-row headers are given back
+  between frames;
 - demapping of QPSK, 8PSK, 16APSK and 32APSK by exhaustive search over loaded
   points and of square QAM from 16 to 4096 points, with channel-state and
   noise weighting and 6-bit symmetric saturation, in normal and short frames;
@@ -106,6 +112,8 @@ both builds:
   t + 1 errors at the first and last positions;
 - the pool with slot quotas and short subslots beside normal frames,
   per-stream output order and output records with status words;
+- the C register header, whose every define is checked against the
+  testbench's register map (``make test-header``);
 - the register map, shadow banks with refusal of writes in use, code slots
   rewritten while frames flow, pause and flush, readback of any pool slot,
   statistics, interrupt coalescing by count and timeout, and the error
@@ -138,10 +146,12 @@ a top-level test in the large build.
 | hazard stalls, every team code, decoder alone | at most 8% | at most 0.90% large, 0.54% small | `make test-decoder-hazard` |
 | cells refused at the demapper input inside a frame, every modulation on both lanes | none | none in either build | `make test-top-input_rate` |
 | cells refused at the bit deinterleaver input inside a frame, same run | none | none in either build | `make test-top-input_rate` |
-| cells refused at the demapper and bit deinterleaver inputs, nine back-to-back memory frames with column-row frames behind frames still being read; gap between frames, and the first cell of a frame held by the stream's slot quota after room returns | none; 65 header and table cycles between frames | none in either build; gaps of 65 to 71 cycles over 8 frames large, 65 cycles over 4 frames small, whose other 4 are held by the quota and start 89 cycles after room returns, within the test's bound of 93 (see the known issues) | `make test-top-input_rate_memory` |
+| cells refused at the demapper and bit deinterleaver inputs, nine back-to-back memory frames with column-row frames behind frames still being read; gap between frames, and the first cell of a frame held by the stream's slot quota after room returns | none; 65 header and table cycles between frames | none in either build; gaps of 65 to 71 cycles over 8 frames large and over 4 frames small, whose other 4 are held by the quota and start 89 cycles after room returns, within the test's bound of 93 (see the known issues) | `make test-top-input_rate_memory` |
 | cells refused at the demapper input inside a frame, rotated frames of every size on the memory lane while the satellite lane is busy | none | none in either build | `make test-top-input_rate_rotated` |
+| cells refused at the demapper and bit deinterleaver inputs inside a frame, 53 short frames on every stream of the build: square QPSK to 4096-QAM, 8PSK to 32APSK and the four rotated sizes on the memory lane, the nine satellite modulations back to back at one cell a satellite cycle | none | none in either build (header and table beats refused between frames: 110 at each input) | `make test-top-input_rate_short` |
+| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 306 of 306 | `make test-header` |
 | rotated raw bit metrics of the model by the row and column method against every point's full metric, random and extreme cells, weights and bases | equal bit for bit | equal | `make model-test` |
-| cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM and 8PSK to 32APSK, whole frames, column-row frames back to back | none | none | `make sim-inpath` |
+| cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
 | worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +6 ps | `make synth-top` |
