@@ -148,6 +148,17 @@ These do not fail a test today.
   demapper moved by up to 150 ps between runs of similar RTL.
 - A satellite frame of a rotated table set takes a pool slot for its whole
   length before it ends with TABLE, as the specification requires.
+- No mutant row was drawn from the lines that the short-frame input-rate
+  fix changed (the first-touch run in the sequencer and pool, the pool's
+  decode-queue head, the demapper's pacing of header and table beats, the
+  cell input's header run and the 64-entry chunk queue) or from the common
+  FIFO's wrap at its depth. The rows of the table follow their lines where
+  these changes moved them.
+- The pool's order checker keeps pair matrices, so a frame that waits for
+  any time keeps its place (:doc:`verification`). A wait long enough to wrap
+  the old numbering, with many frames admitted and aborted meanwhile, was
+  run only on a scratch bench of the checker alone, and no committed test
+  makes one.
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
@@ -379,7 +390,7 @@ weaknesses of what the runs prove are these.
   the unreached defaults of full case statements and if-else chains. The
   pool reads its slots' output words by a 3-bit slot number over six slots
   (``u_llr.read_word_p1``, ``u_hd.read_word_p1``), and the bit deinterleaver
-  and the pool's queue heads (``decode_head``, ``order_bch_entry``) index
+  and the pool's queue reads (``decode_second``, ``order_bch_entry``) index
   past the end in the same way, which simulation gives as x. The 1r1w RAM
   wrapper picks a row of three macros by a 2-bit row number in the LDPC
   core's APP and check-message RAMs (``macro_rd_data``, which reaches
@@ -389,9 +400,6 @@ weaknesses of what the runs prove are these.
   the list and its bound checker asserts so. The sequencer's reads through
   all 256 group numbers leave no x, and its check, like those of the output
   unit and the demapper, compares x strictly.
-- The register block and the bit deinterleaver were not laid out again
-  after release 1.1 changed their table-word mask and rotated table check.
-  Their synthesis was run again and meets the clock (README, Synthesis).
 - The demapper's reference holds x too: its 36-entry output queue reads a
   RAM wrapper of 36 words by a 6-bit index, which the reference cannot bound,
   so ``make pnr-demap``'s equivalence takes that read past the end as any
