@@ -10,7 +10,8 @@ OPT_SLOW = -O0
 OPT_GLOBAL = -O0
 
 # a header precompiled at another level is refused, so these files get one of
-# their own; private keeps the level off the shared header, which they need
+# their own. The settings are private because the shared header is still a
+# prerequisite of these files and must keep -O0.
 $(DESIGN_OBJS): private OPT_FAST = -O1
 $(DESIGN_OBJS): private VK_PCH_I_FAST = $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H).design$(CFG_GCH_IF_CLANG)
 $(DESIGN_OBJS): $(VK_PCH_H).design.gch
