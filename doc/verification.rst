@@ -242,7 +242,9 @@ verdict, and a test that the batch leaves without an exit code fails. The
 compile each, and ``modes_parity``, whose parity checker reads the test's
 own dumps while it runs, runs alone after the batch. ``make mutants`` runs
 ``MUTANT_JOBS`` mutants at a time, each test stopping at its first failing
-run. The input-path bench runs its scenarios ``INPATH_JOBS`` at a time. The
+run. There the input-path bench runs the first seed of every scenario ahead
+of the further seeds, so that the rotated scenarios, last in the list, come
+early. The input-path bench runs its scenarios ``INPATH_JOBS`` at a time. The
 runner prints each suite's wall and CPU time.
 
 The batch was measured with ``make test-top`` and ``make test-top-large`` on
@@ -285,10 +287,15 @@ the same build serves ``make test`` and ``make coverage``. The decoder bench,
 whose throughput runs are long, and the input-path bench, whose scenarios
 run for seconds each, compile the fast-path part of their models at ``-O1``
 and the rest without optimization. ``make test-verilator`` builds
-the small top under Verilator with coverage and its C++ at ``-O0``, and runs
-``mem_qpsk`` on it, so the testbench keeps building and running in Verilator
-as well as in the project's simulator. ``make coverage`` reuses that build
-and that run.
+the small top under Verilator with coverage, the files that evaluate the
+design at ``-O1`` and the rest of its C++ at ``-O0``
+(``dv/coverage/fast_path.mk``), and runs ``mem_qpsk`` on it, so the
+testbench keeps building and running in Verilator as well as in the
+project's simulator. ``make coverage`` reuses that build and that run.
+Every model compiles the same runtime files of Verilator, so these compiles
+go through ccache where it is installed (``dv/runtime_cache.mk``), with the
+cache in ``build/ccache``, and a model whose flags match an earlier one's
+takes its objects from there. ``.ci/run`` installs ccache.
 
 The decoder bench's optimization was chosen on its large build, timed on two
 cores of the 8-core machine that nothing else used. Both builds gave the same
@@ -325,8 +332,57 @@ split costs no CPU time there. ``mem_qpsk`` runs for 363 s on it. A build of
 the same model with its fast-path files at ``-O1`` (``COV_TB_CFLAGS=-g0``
 and ``-MAKEFLAGS OPT_FAST=-O1`` added to ``VERILATOR_SPLIT``) was stopped
 after 30 minutes on two cores that nothing else used, with 79 of its 118
-files compiled and one of them alone past 11 minutes of CPU time, so that
-model stays at ``-O0``.
+files compiled and one of them alone past 11 minutes of CPU time.
+
+Most of that model's C++ holds the testbench's coroutines, in files of up to
+29 MB, while a profile of ``mem_qpsk`` put most of its time in the
+functions that evaluate the design, which lie in 40 files that hold no
+coroutine. ``dv/coverage/fast_path.mk`` compiles these 40 files at ``-O1``,
+with a precompiled header of their own, and the rest at ``-O0``. The two
+builds were compared on two cores of the shared machine. Only the compiles
+of the 40 files differ, and side by side, one core each, they took 135 s of
+CPU time at ``-O0`` and 253 s at ``-O1``, its header included. ``mem_qpsk``
+ran on both builds at once on one core. The other 14 tests of the coverage
+set ran one after another on each build, both series started together, the
+``-O0`` build on one core and the fast-path build on the other. Every test
+passed on both builds with the same log, apart from Verilator's timing
+lines, and wrote the same coverage data file, byte for byte. The machine was
+busier than in the measurement above (617 s for ``mem_qpsk`` at ``-O0``
+against 363 s), and the fast-path build took 44% of the ``-O0`` build's CPU
+time over the 15 tests.
+
+========================  ==========  ============
+test, CPU                 ``-O0``     fast path
+========================  ==========  ============
+``mem_qpsk``              617 s       312 s
+``bypass``                155 s       70 s
+``error_irq``             168 s       85 s
+``frame_errors``          149 s       74 s
+``modes_budget``          192 s       96 s
+``stats``                 505 s       234 s
+``axi_errors``            58 s        25 s
+``out_backpressure``      109 s       48 s
+``regs_access``           4 s         2 s
+``reset_core_traffic``    163 s       60 s
+``reset_core_reads``      628 s       235 s
+``reset_sat_traffic``     118 s       46 s
+``sat_drop_unmapped``     224 s       79 s
+``rotated_count``         126 s       51 s
+``rotated_sat``           180 s       73 s
+all 15                    3,396 s     1,490 s
+========================  ==========  ============
+
+The runtime cache was measured on five unit-bench models with the same
+flags: the register block's two builds, the RAM bench and the pool-output
+bench's two builds. Each set was built from nothing in a build folder of its
+own, both sets at once on one core of the shared machine (``make -j1
+BUILD=DIR`` with the five binaries as goals, and ``RUNTIME_CCACHE=`` to
+build one set without the cache). They took 387 s of CPU time without the
+cache and 298 s with it, and four of the five models took all five runtime
+objects from the cache. In a run of ``make test-prepare`` without the cache,
+13 models compiled the runtime, with three sets of flags, for 212 s of CPU
+time out of 1,274 s, so the cache saves about 160 s there, less where two
+models with the same flags compile it at once.
 
 ``.ci/run`` was timed twice on a clean clone with an empty ``HOME`` and
 ``CI=true``, confined to two cores of the shared 8-core machine
@@ -386,6 +442,60 @@ the other eight suites          71 s        88 s
 on that model and writes the report, so the Verilator top-level model, its
 13 tests and the coverage report take 2,395 s in the first run and 3,140 s
 in the second.
+
+Three later changes take CPU time out of the same work. Each was measured
+before and after, side by side on the shared machine:
+
+- The top-level coverage model compiles the files that evaluate the design
+  at ``-O1``, as described above. Its 15 tests took 1,490 s of CPU
+  time against 3,396 s at ``-O0``, for 118 s more in its build.
+- The Verilator models take the runtime objects from ccache, which saved
+  89 s on five unit-bench models and is worth about 160 s in ``make
+  test-prepare``.
+- The mutant runs of the input-path bench take the first seed of every
+  scenario first. ``make sim-inpath SIM_STOP_FIRST=1`` on a copy of the tree
+  with mutant M51 caught it after 22 runs and 99 s of CPU time, against 33
+  runs and 147 s in the list's order. In the list's order M55 and M60 were
+  caught by the same scenario, and M15 and M29 by scenarios that also move
+  forward, while M53 takes two runs more, so the mutant step saves about
+  190 s.
+
+``.ci/run`` was then started once on a clean clone of the tree with the
+first two changes, confined to two cores, while the machine's load average
+stood between 17 and 27. After 40 minutes the run's main process was ended
+from outside while ``make test`` and the coverage steps were running, and the
+surviving processes had been moved off the two cores, so that run has no
+total and its coverage figures are not used. The steps that had ended took:
+
+========================  ==================
+step                      wall, CPU
+========================  ==================
+``make test-vectors``     331 s, 454 s
+``make elab``             45 s, 8 s
+``make mutants-equiv``    768 s, 143 s
+``make lint``             812 s, 140 s
+``make formal``           1,577 s, 500 s
+``make mutants``          1,582 s, 1,362 s
+========================  ==================
+
+``make test``'s shared builds took 1,356 s of CPU time in that run, and the
+build of the coverage model 1,178 s. The mutant step took about three times
+its CPU time of the earlier runs. Much of that goes to four of the mutants
+that rotated constellations added (M51, M53, M55 and M60), which ran 32 to 36
+input-path scenarios each before one caught them. The fourteen coverage tests after
+``mem_qpsk`` took 1,189 s of CPU time in ``make coverage-top`` on one core
+(``COV_TOP_JOBS=1``), and the suites of ``make test`` were not measured again.
+
+Adding these steps to the suites of the earlier runs, grown by the rotated
+tests, the whole run on two cores now needs about 8,800 s of CPU time on a
+machine as quiet as in the first run and about 10,900 s on one as loaded as
+in this one, so it ends after 73 to 91 minutes at best. The top-level tests
+in the simulator (about 2,700 to 3,400 s), the Verilator builds of the unit
+benches (about 1,350 s), the mutants (about 1,200 s) and the coverage model's
+build (about 1,200 s) take most of it. Run as a process each on one core
+(``make test-top TOP_SIM_BATCH=``), the small build's 58 top-level tests took
+1,188 s of CPU time, compiles included, and none took more than 80 s
+(``hazard_share`` and ``throughput``), so no single test stands out.
 
 Mutants
 -------
