@@ -330,8 +330,8 @@ Missed targets
   :doc:`verification`. The aim of 30 minutes is far off. The top-level tests
   of each build now compile once, and the input-path bench runs at -O1, but
   on two cores the batch saved little CPU. The coverage model's fast path,
-  the runtime cache of the Verilator models and the order of the mutants'
-  input-path runs save about 1,200 to 2,100 s of CPU, but the tree has grown,
+  and the runtime cache of the Verilator models save about 1,000 to 1,900 s
+  of CPU, but the tree has grown,
   and the whole run is estimated at 73 to 91 minutes on two cores. A later
   ``.ci/run`` on two cores was ended from outside after 40 minutes and gives
   no total.

@@ -242,9 +242,7 @@ verdict, and a test that the batch leaves without an exit code fails. The
 compile each, and ``modes_parity``, whose parity checker reads the test's
 own dumps while it runs, runs alone after the batch. ``make mutants`` runs
 ``MUTANT_JOBS`` mutants at a time, each test stopping at its first failing
-run. There the input-path bench runs the first seed of every scenario ahead
-of the further seeds, so that the rotated scenarios, last in the list, come
-early. The input-path bench runs its scenarios ``INPATH_JOBS`` at a time. The
+run. The input-path bench runs its scenarios ``INPATH_JOBS`` at a time. The
 runner prints each suite's wall and CPU time.
 
 The batch was measured with ``make test-top`` and ``make test-top-large`` on
@@ -443,7 +441,7 @@ on that model and writes the report, so the Verilator top-level model, its
 13 tests and the coverage report take 2,395 s in the first run and 3,140 s
 in the second.
 
-Three later changes take CPU time out of the same work. Each was measured
+Two later changes take CPU time out of the same work. Each was measured
 before and after, side by side on the shared machine:
 
 - The top-level coverage model compiles the files that evaluate the design
@@ -452,13 +450,6 @@ before and after, side by side on the shared machine:
 - The Verilator models take the runtime objects from ccache, which saved
   89 s on five unit-bench models and is worth about 160 s in ``make
   test-prepare``.
-- The mutant runs of the input-path bench take the first seed of every
-  scenario first. ``make sim-inpath SIM_STOP_FIRST=1`` on a copy of the tree
-  with mutant M51 caught it after 22 runs and 99 s of CPU time, against 33
-  runs and 147 s in the list's order. In the list's order M55 and M60 were
-  caught by the same scenario, and M15 and M29 by scenarios that also move
-  forward, while M53 takes two runs more, so the mutant step saves about
-  190 s.
 
 ``.ci/run`` was then started once on a clean clone of the tree with the
 first two changes, confined to two cores, while the machine's load average
