@@ -192,29 +192,33 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
 | registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
-| cell input | 14,711 | 3,205 | 17,376 (15,135) | +162 | +170 | `make synth-cellin` |
-| demapper | 222,369 | 39,409 | 31,256 | +31 | +88 | `make synth-demap` |
-| bit deinterleaver | 223,605 | 54,925 | 52,334 (19,722) | +16 | +66 | `make synth-bitdi` |
-| pool | 53,212 | 10,127 | 226,586 (218,775) | +2 | +28 | `make synth-pool` |
-| sequencer | 11,531 | 2,328 | 1,787 | +21 | +137 | `make synth-seq` |
+| cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
+| demapper | 222,206 | 39,409 | 31,241 | +101 | +119 | `make synth-demap` |
+| bit deinterleaver | 217,830 | 52,160 | 51,762 (20,410) | +13 | +121 | `make synth-bitdi` |
+| pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
+| sequencer | 11,482 | 2,329 | 1,790 | +31 | +46 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 179,166 | 9,821 | 24,516 | +97 | +239 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
 | whole large build | 1,106,817 | 181,098 | 588,318 (432,340) | +6 | -177 | `make synth-top` |
-| whole small build | 779,149 | 145,298 | 425,899 (313,715) | +1 | -102 | `make pnr-small` (its synthesis step) |
+| whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
 
-The rows of the registers, cell input, demapper and bit deinterleaver, which
-rotated constellations changed, and of the whole large build come from runs of
-their own make targets on the final RTL, and the whole small build's row from
-the synthesis step of `make pnr-small` on the same RTL. The other units' rows
-come from the run of `make synth` of release 1.0, whose RTL for them is
-unchanged. Every run uses the constraints of `syn/mgz.sdc`, in which port
-delays count from a virtual clock at the registers. Every unit meets the clock
-alone, with ideal clocks too. The rotated class doubles the demapper (107,020
-cells and 20,871 flops before it). With ideal clocks the whole large build
-misses on the bit deinterleaver's path from its configuration register into
-the parity row store's staging word, and the whole small build on the path
-from the satellite FIFO's read pointer into its loss counters.
+The rows of the cell input, demapper, pool and sequencer come from the
+synthesis steps of their layout runs (`make pnr-<unit>`, the same script and
+settings as `make synth-<unit>`) on the final RTL, the bit deinterleaver's
+from `make synth-bitdi` on the same RTL, the whole
+large build's from `make synth-top` and the whole small build's from the
+synthesis step of `make pnr-small`. The register block's row comes from `make
+synth-regs` on the RTL of release 1.1, which has not changed since, and the
+LDPC core's, the BCH decoder's and the output unit's rows from the run of
+`make synth` of release 1.0, whose RTL for them is unchanged. Every run uses
+the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
+clock at the registers. Every unit meets the clock alone, with ideal clocks
+too. The rotated class doubles the demapper (107,020 cells and 20,871 flops
+before it). The 64-entry chunk queue moved the bit deinterleaver's chunk
+queue from flops into three register-file macros. With ideal clocks both whole
+builds miss on the bit deinterleaver's path from its configuration and plan
+registers into the parity row store's staging word.
 The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
@@ -241,13 +245,13 @@ whole small build needs up to 13 GB of memory, so `make pnr` lays it out
 alone on six cores and then the units three at a time, three threads each.
 
 Slacks are the worst over each corner's paths, in ps. The rows of the
-demapper, the cell input and the whole small build come from runs of their
-own make targets on the final RTL of release 1.1 (two to four threads each,
-side by side with other work). The other rows come from the one run of `make
+sequencer, cell input, register block, demapper, pool, bit deinterleaver and
+whole small build come from runs of their own make targets on the final RTL
+(two to five threads each, side by side with other work). The rows of the
+output unit, the BCH decoder and the LDPC core come from the one run of `make
 pnr` of release 1.0, which passed in 103 minutes on six cores of an 8-core
-machine and left 3.4 GB in `build/pnr`. The register block and the bit
-deinterleaver changed in release 1.1 only in a table-word mask and in the
-rotated table check, and their layouts were not run again. Each row's make
+machine and left 3.4 GB in `build/pnr`, and whose RTL for them is unchanged.
+Each row's make
 target runs that layout alone. "x as
 any value" marks a check in which a value that the RTL leaves open (x) could
 take any value (see the known issues).
@@ -255,13 +259,13 @@ take any value (see the known issues).
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | output | 12,005 | 0 | 1,466 | 51.6% | +469 / 0 | +80 / 0 | +682 / 0 | +37 / 0 | 0 | 0 | equal | `make pnr-out` |
-| sequencer | 12,844 | 0 | 1,847 | 47.4% | +250 / 0 | +57 / 0 | +585 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
-| cell input | 33,478 | 66 | 18,673 | 47.5% | +596 / 0 | +67 / 0 | +747 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
-| registers | 105,690 | 72 | 55,503 | 46.6% | +213 / 0 | +60 / 0 | +536 / 0 | +16 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
-| demapper | 248,134 | 0 | 32,893 | 47.4% | +512 / 0 | +66 / 0 | +1,075 / 0 | +28 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
+| sequencer | 12,831 | 0 | 1,853 | 47.5% | +281 / 0 | +56 / 0 | +600 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
+| cell input | 34,028 | 66 | 18,697 | 47.6% | +568 / 0 | +54 / 0 | +737 / 0 | +19 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
+| registers | 110,114 | 72 | 55,843 | 46.9% | +132 / 0 | +67 / 0 | +482 / 0 | +19 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
+| demapper | 243,936 | 0 | 32,671 | 47.1% | +450 / 0 | +72 / 0 | +798 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
 | BCH decoder | 251,418 | 0 | 29,099 | 29.7% | +353 / 0 | +64 / 0 | +1,098 / 0 | +28 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
-| pool | 167,037 | 414 | 236,992 | 46.1% | +98 / 0 | +40 / 0 | +453 / 0 | +32 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
-| bit deinterleaver | 255,179 | 86 | 55,163 | 47.1% | +398 / 0 | +64 / 0 | +1,072 / 0 | +20 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
+| pool | 178,095 | 414 | 237,780 | 46.3% | +165 / 0 | +51 / 0 | +511 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
+| bit deinterleaver | 251,257 | 89 | 54,298 | 46.9% | +555 / 0 | +55 / 0 | +1,148 / 0 | +14 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 | whole small build | 1,242,288 | 989 | 456,464 | 37.0% | +217 / 0 | +39 / 0 | +751 / 0 | +7 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
