@@ -339,18 +339,17 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 177 ps (large, ``make synth-top``) and 102 ps (small,
-  the synthesis step of ``make pnr-small``). The large build misses on the
-  bit deinterleaver's path from its configuration register (``cfg_q``) into
-  the parity row store's staging word (``stage_data_q``), a subtract, an add
-  and a shift behind plan bits that fan out to both lanes' writers. The bit
-  deinterleaver alone keeps 66 ps on that path (``make synth-bitdi``). The
-  small build misses on the path from the satellite FIFO's read pointer
-  (``rd_binary_q``) into its loss counters (``count_q``), which the cell
-  input alone meets with 170 ps. The whole-build figures move between runs
-  of nearly the same RTL (release 1.0 gave -244 ps and -154 ps on other
-  paths), so margins of this size are not firm. At the estimate the small
-  build keeps only 1 ps.
+  builds still miss, by 187 ps (large, ``make synth-top``) and 171 ps (small,
+  the synthesis step of ``make pnr-small``). Both miss on the bit
+  deinterleaver's paths from its configuration and plan registers
+  (``cfg_q``, ``plan_parity_s1``) into the parity row store's staging words
+  (``write_q``, ``stage_data_q``), a subtract, an add and a shift behind
+  plan bits that fan out to both lanes' writers. The bit deinterleaver alone
+  keeps 121 ps with ideal clocks (``make synth-bitdi``). The whole-build
+  figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
+  and -102 ps, the small build then on the satellite FIFO's loss counters),
+  so margins of this size are not firm. At the estimate the whole builds
+  keep only 4 ps and 2 ps.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

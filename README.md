@@ -154,10 +154,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +6 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +1 ps | `make pnr-small` (its synthesis step) |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -177 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -102 ps (satellite FIFO read pointer into its loss counters) | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +4 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +2 ps | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -187 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -171 ps (bit deinterleaver parity staging) | `make pnr-small` (its synthesis step) |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.2% lines, 98.8% branches, measured before the rotated demapper was split into its final files (see `doc/verification.rst`); every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 90.1 minutes before the rotated tests joined, on a loaded machine (see the known issues) | `.ci/run` |
 
@@ -200,7 +200,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 179,166 | 9,821 | 24,516 | +97 | +239 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
-| whole large build | 1,106,817 | 181,098 | 588,318 (432,340) | +6 | -177 | `make synth-top` |
+| whole large build | 1,099,248 | 178,342 | 587,672 (433,028) | +4 | -187 | `make synth-top` |
 | whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
 
 The rows of the cell input, demapper, pool and sequencer come from the
