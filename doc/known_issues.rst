@@ -320,21 +320,15 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: the limit of 80 minutes on two cores is not shown to hold. Before
-  the rotated tests joined, ``.ci/run`` on a clean clone confined to two
-  cores with an empty home directory passed in 90.1 minutes, with 10,520 s
-  of CPU, on a machine whose other six cores ran layout and simulations
-  (load average 6 to 18); release 1.0 had passed in 74.6 minutes with
-  8,713 s. The rotated tests add about ten top-level tests a build and eight
-  input-path scenarios. The figures of the final tree are in
-  :doc:`verification`. The aim of 30 minutes is far off. The top-level tests
-  of each build now compile once, and the input-path bench runs at -O1, but
-  on two cores the batch saved little CPU. The coverage model's fast path,
-  and the runtime cache of the Verilator models save about 1,000 to 1,900 s
-  of CPU, but the tree has grown,
-  and the whole run is estimated at 73 to 91 minutes on two cores. A later
-  ``.ci/run`` on two cores was ended from outside after 40 minutes and gives
-  no total.
+- CI time: the limit of 80 minutes on two cores is missed. ``.ci/run`` on a
+  clean clone of the final tree, confined to two cores with an empty home
+  directory, passed in 84.6 minutes with 9,635 s of CPU time, while
+  layout runs used the other six cores for its first 45 minutes
+  (:doc:`verification`). The run is bound by its CPU time. The top-level
+  tests of both builds, the shared Verilator builds, the mutants and the
+  coverage model's build take most of it. The coverage model's fast path
+  and the runtime cache took out about 1,000 to 1,900 s, and the tests of
+  this tree added more. The aim of 30 minutes is far off.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners

@@ -488,6 +488,27 @@ build (about 1,200 s) take most of it. Run as a process each on one core
 1,188 s of CPU time, compiles included, and none took more than 80 s
 (``hazard_share`` and ``throughput``), so no single test stands out.
 
+The final tree was timed once with ``.ci/run`` on a clean clone, confined to
+two cores (``taskset -c 0,1``) with an empty ``HOME``. For its first 45
+minutes the other six cores ran layout and simulations at a load average of
+up to 33, and after that they were idle. The run passed in 5,074 s
+(84.6 minutes), over the CI limit of 80 minutes, and its steps used
+9,635 s of CPU time in all. The steps took:
+
+========================  ==================
+step                      wall, CPU
+========================  ==================
+``make test-vectors``     205 s, 363 s
+``make elab``             29 s, 6 s
+``make mutants-equiv``    589 s, 131 s
+``make lint``             614 s, 132 s
+``make formal``           1,605 s, 364 s
+``make mutants``          1,758 s, 1,132 s
+``make test-verilator``   3,155 s, 1,299 s
+``make test``             4,727 s, 4,862 s
+``make coverage``         4,860 s, 1,346 s
+========================  ==================
+
 Mutants
 -------
 

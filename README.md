@@ -158,8 +158,8 @@ a top-level test in the large build.
 | the same, whole small build | 0 ps or more | +2 ps | `make pnr-small` (its synthesis step) |
 | worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -187 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
 | the same, whole small build | 0 ps or more | -171 ps (bit deinterleaver parity staging) | `make pnr-small` (its synthesis step) |
-| line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.2% lines, 98.8% branches, measured before the rotated demapper was split into its final files (see `doc/verification.rst`); every cover point of the test plan hit | `make coverage` |
-| wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 90.1 minutes before the rotated tests joined, on a loaded machine (see the known issues) | `.ci/run` |
+| line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 98.9% branches; every cover point of the test plan hit | `make coverage` |
+| wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 84.6 minutes, passed, with layout runs on the other six cores for its first 45 minutes (missed, see the known issues) | `.ci/run` |
 
 ### Rotated 16-QAM on a fading channel
 
