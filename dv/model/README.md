@@ -20,6 +20,7 @@ and galois 0.4.11 (dv/requirements.txt).
 | `randomcase` | frames drawn from a case's own seed for the random top-level mixes |
 | `table`, `accuracy` | the code table and the accuracy measurement |
 | `rotation` | frame error rate of rotated against square 16-QAM with fading and erasures |
+| `timeinterleave` | DVB-T2 cell and time interleavers, the team's L_0 generators, and a deinterleaver through a TI buffer in LPDDR |
 
 | target | what it runs |
 | --- | --- |
@@ -105,3 +106,66 @@ rotated point whose one component is erased keeps its bits in the other. With
 15% erased it costs about 0.5 dB at this low code rate, where the code itself
 restores the erased bits of square QAM. Class 2 at zero rotation, with its
 exact max-log metric, is level with class 1 or slightly ahead.
+
+## Cell and time interleaving
+
+`timeinterleave.transmit(blocks, generators, cols)` cell-interleaves each FEC
+block of a TI block and time-interleaves the TI block. Cell q of FEC block r
+goes to position L_r(q) = (L_0(q) + P(r)) mod N_cells. FEC block r is then
+written column by column into columns COLS x r to COLS x r + COLS - 1 of an
+N_r x N_c matrix (N_r = N_cells / COLS, N_c = COLS x N_FEC), which is read row
+by row. COLS is 5 for DVB-T2 and 1 for a PLP without time interleaving.
+`receive(stream, n_cells, n_fec, generators, cols, buffer_bytes)` inverts
+both through an image of one TI buffer in LPDDR and returns the FEC blocks in
+decoding order with the bytes written and read. The RTL contains no time
+deinterleaver; the receive side describes one that works over an LPDDR port.
+
+L_0 and P(r) take N_d-bit candidates, with 2^(N_d - 1) < N_cells <= 2^N_d,
+and skip every candidate of N_cells or more. Candidate i of L_0 has the top
+bit i mod 2 over an (N_d - 1)-bit register. R_0 and R_1 are zero, R_2 is
+0...01, and every later step shifts the register toward bit 0 and puts the
+parity of its tapped bits into the top bit. Low bit j of the candidate is
+register bit `permutation[j]`. The taps must include bit 0. With maximal taps
+the odd period of the register makes the candidates of a full period a
+permutation of 0 to 2^N_d - 1. P(r) is the r-th value below N_cells of a
+counter from 0 bit-reversed over N_d bits, restarted with each TI block.
+
+The standard's taps and permutations are not in the reference documents, so
+the team tests with generators of its own. The taps are the first maximal
+ones that `find_maximal_taps` finds, fewest taps first and then the smallest
+mask. The permutations are fixed shuffles that are neither the identity nor
+their own inverse.
+
+| N_d | DVB-T2 N_cells | taps | permutation (register bit of low bit 0, 1, ...) |
+| --- | --- | --- | --- |
+| 11 | 2,025 | 0x009 | 9 2 7 4 0 6 5 3 1 8 |
+| 12 | 2,700, 4,050 | 0x005 | 8 5 4 0 7 10 1 9 2 6 3 |
+| 13 | 8,100 | 0x107 | 6 8 4 2 10 9 1 3 11 5 0 7 |
+| 14 | 10,800, 16,200 | 0x027 | 4 7 5 1 10 0 3 12 9 8 11 6 2 |
+| 15 | 32,400 | 0x1007 | 12 2 5 11 0 7 10 9 13 4 6 3 8 1 |
+
+The TI buffer holds the matrix in bands of B rows, B being 16 for
+N_c <= 512, 8 up to N_c = 1,024 and 4 up to 2,048. N_r is padded up to a
+multiple of B. Within a band, tile c holds the B cells of column c in row
+order, and the band pitch of B x N_c 4-byte cells is rounded up to 64 bytes.
+A padded TI block takes ceil(N_r / B) times the pitch. Every access is an
+aligned 64-byte burst: a band is written as consecutive bursts, and a FEC
+block's COLS adjacent tiles in a band are read as one range widened to
+64-byte boundaries. Over every DVB-T2 TI block of at most 2^19 + 2^15 cells
+(COLS 5 and 1), the largest is short 256-QAM with N_FEC = 275, which pads to
+561,000 cells and 2,245,632 bytes, the smallest TI buffer that takes every
+such block. The LPDDR traffic over the same blocks, in bytes a cell of the TI
+block, is as follows (`make model-test`).
+
+| B | written | read |
+| --- | --- | --- |
+| 16 | 4.00 to 4.11 | 4.00 to 4.11 |
+| 8 | 4.03 to 4.04 | 4.84 |
+| 4 | 4.01 to 4.04 | 6.40 to 6.45 |
+
+Row padding sets the upper ends (405 rows pad to 416 at B = 16 and to 408 at
+B = 8 and 4), and widening to 64 bytes sets the reads at B = 8 and 4, 4.8 and
+6.4 bytes a padded cell. `make model-test` checks that L_0 is a permutation
+for every N_d, for every DVB-T2 N_cells and for both ends of each N_d's range,
+and runs TI blocks of every DVB-T2 size through the round trip. `make
+model-slow` checks L_0 for every N_cells of each N_d.
