@@ -167,11 +167,11 @@ def l0_two_ahead(generator, n_cells):
         if first < n_cells:
             out.append(first)
             i += 1
-        else:
-            if second >= n_cells:
-                raise TableError("candidates %d and %d both skipped at i = %d" % (first, second, i))
+        elif second < n_cells:
             out.append(second)
             i += 2
+        else:
+            raise TableError("candidates %d and %d both skipped at i = %d" % (first, second, i))
     return out
 
 
