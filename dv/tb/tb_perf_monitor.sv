@@ -48,8 +48,10 @@ module tb_perf_monitor
     int unsigned index;
     int unsigned code_slot;
     int unsigned circulants;
+    int unsigned subslot;
     longint first_log;
     longint first_issue;
+    longint last_issue;
     longint last_commit;
     longint issues;
     longint committed;
@@ -110,6 +112,7 @@ module tb_perf_monitor
   // stream and index of each frame granted a slot, per lane in grant order,
   // which is the order in which the frames reach the demapper
   int unsigned lane_frame_ids[2][$];
+  int unsigned lane_frame_subslots[2][$];
   int unsigned alloc_ids[$];
   longint cell_run[2];
   longint llr_run[2];
@@ -162,6 +165,7 @@ module tb_perf_monitor
       llr_frame_longest[lane].delete();
       llr_frame_longest_end[lane].delete();
       lane_frame_ids[lane].delete();
+      lane_frame_subslots[lane].delete();
       cell_run[lane] = 0;
       llr_run[lane] = 0;
       llr_longest[lane] = 0;
@@ -210,8 +214,10 @@ module tb_perf_monitor
         entry.index = int'(pool_seq_frame.frame.index);
         entry.code_slot = int'(pool_seq_frame.frame.code_slot);
         entry.circulants = int'(pool_seq_frame.frame.code.desc_count);
+        entry.subslot = int'(pool_seq_frame.subslot);
         entry.first_log = -1;
         entry.first_issue = -1;
+        entry.last_issue = -1;
         entry.last_commit = -1;
         entry.issues = 0;
         entry.committed = 0;
@@ -239,6 +245,7 @@ module tb_perf_monitor
             interleaved++;
           end
           decoded[frame].issues++;
+          decoded[frame].last_issue = cycle;
         end
         last_issued_frame = frame;
         activity.push_back(ACT_ISSUE);
@@ -398,7 +405,10 @@ module tb_perf_monitor
         end else begin
           automatic mgz_lane_e   lane = alloc_lanes.pop_front();
           automatic int unsigned id = alloc_ids.pop_front();
-          if (alloc_rsp.granted) lane_frame_ids[lane==LANE_SAT?1 : 0].push_back(id);
+          if (alloc_rsp.granted) begin
+            lane_frame_ids[lane==LANE_SAT?1 : 0].push_back(id);
+            lane_frame_subslots[lane==LANE_SAT?1 : 0].push_back(int'(alloc_rsp.subslot));
+          end
           if (lane == LANE_MEM && alloc_rsp.granted) begin
             memory_grants.push_back(cycle);
             memory_requests.push_back(request_start);

@@ -442,6 +442,7 @@ endfunction
 // memory frames are posted as their rings make room
 task automatic run_input_short_case(input string name, input longint unsigned max_cycles,
                                     output bit ok);
+  logic [31:0] bypass_ctrl[int unsigned];
   int pending[$];
   bit satellite[int unsigned];
   longint unsigned start;
@@ -450,6 +451,25 @@ task automatic run_input_short_case(input string name, input longint unsigned ma
   watchdog_limit = core_cycles + max_cycles + 200_000;
   start_case(name, 16, ok);
   if (!ok) return;
+
+  // BYPASS is a stream setting, so a stream whose records the model flags
+  // as bypass runs in bypass from its first frame, and every frame of it
+  // must carry the flag
+  foreach (frames[n]) begin
+    logic [31:0] status = expected_word(frames[n].stream, frames[n].index, 0);
+    if (status[REC_ID_BYPASS_SHIFT] !== 1'b1) continue;
+    bypass_ctrl[frames[n].stream] = SCTRL_ENABLE | SCTRL_BYPASS |
+        (frames[n].lane == 0 ? 32'h0 : SCTRL_SATELLITE);
+  end
+  foreach (frames[n]) begin
+    logic [31:0] status = expected_word(frames[n].stream, frames[n].index, 0);
+    if (!bypass_ctrl.exists(frames[n].stream)) continue;
+    tb_check(
+        status[REC_ID_BYPASS_SHIFT] === 1'b1, $sformatf(
+        "frame %0d: stream %0d runs in bypass but the model decodes this frame", n, frames[n].stream
+        ));
+  end
+  foreach (bypass_ctrl[s]) set_stream_ctrl(s, bypass_ctrl[s]);
   u_dut.u_perf_monitor.clear();
   u_sat.restart_span();
   expect_all();
@@ -513,6 +533,14 @@ endtask
 task automatic test_input_rate_short();
   bit ok;
   string name = STREAMS >= 8 ? "top_input_short_large" : "top_input_short_small";
+  run_input_short_case(name, 3_000_000, ok);
+  if (!ok) tb_info("the case did not complete; the figures below cover the frames seen");
+  check_input_short("INPUT RATE SHORT");
+endtask
+
+// every frame of the case at the demapper exactly once, whole, and with no
+// cell refused at either input; label starts the summary lines
+task automatic check_input_short(input string label);
   bit seen[int unsigned];
   bit streams_used[int unsigned];
   int unsigned sent[2];
@@ -526,9 +554,6 @@ task automatic test_input_rate_short();
   longint lane_last[2];
   int unsigned overlapped = 0;
   string where[2];
-  run_input_short_case(name, 3_000_000, ok);
-  if (!ok) tb_info("the case did not complete; the figures below cover the frames seen");
-
   sent[0] = 0;
   sent[1] = 0;
   foreach (frames[n]) begin
@@ -680,14 +705,15 @@ task automatic test_input_rate_short();
 
   for (int i = 0; i < 2; i++) begin
     if (worst_frame[i] < 0) begin
-      $display("INPUT RATE SHORT %s input: no cell refused inside a frame in %0d frames", where[i],
+      $display("%s %s input: no cell refused inside a frame in %0d frames", label, where[i],
                seen_count);
     end else begin
       $display(
-          "INPUT RATE SHORT %s input: worst refused run %0d cycles from cycle %0d in frame %0d (stream %0d, %s lane, %s); %0d cycles refused in %0d of %0d frames",
-          where[i], worst_run[i], worst_start[i], worst_frame[i], frames[worst_frame[i]].stream,
-          frames[worst_frame[i]].lane == 0 ? "memory" : "satellite", table_name(
-          frames[worst_frame[i]].table_set), refused_total[i], refused_frames[i], seen_count);
+          "%s %s input: worst refused run %0d cycles from cycle %0d in frame %0d (stream %0d, %s lane, %s); %0d cycles refused in %0d of %0d frames",
+          label, where[i], worst_run[i], worst_start[i], worst_frame[i],
+          frames[worst_frame[i]].stream, frames[worst_frame[i]].lane == 0 ? "memory" : "satellite",
+          table_name(frames[worst_frame[i]].table_set), refused_total[i], refused_frames[i],
+          seen_count);
     end
   end
 
@@ -704,12 +730,11 @@ task automatic test_input_rate_short();
     end
   end
   $display(
-      "INPUT RATE SHORT frames: %0d memory and %0d satellite seen of %0d and %0d sent; memory cells from cycle %0d to %0d, satellite cells from %0d to %0d; %0d memory frames overlapped by satellite frames",
-      u_dut.u_perf_monitor.lane_frames[0].size(), u_dut.u_perf_monitor.lane_frames[1].size(),
+      "%s frames: %0d memory and %0d satellite seen of %0d and %0d sent; memory cells from cycle %0d to %0d, satellite cells from %0d to %0d; %0d memory frames overlapped by satellite frames",
+      label, u_dut.u_perf_monitor.lane_frames[0].size(), u_dut.u_perf_monitor.lane_frames[1].size(),
       sent[0], sent[1], lane_first[0], lane_last[0], lane_first[1], lane_last[1], overlapped);
-  $display(
-      "INPUT RATE SHORT satellite port: %0d cells in %0d port cycles from the first to the last",
-      u_sat.valid_cycles, u_sat.last_valid_cycle - u_sat.first_valid_cycle + 1);
+  $display("%s satellite port: %0d cells in %0d port cycles from the first to the last", label,
+           u_sat.valid_cycles, u_sat.last_valid_cycle - u_sat.first_valid_cycle + 1);
   tb_check(
       u_sat.valid_cycles != 0 &&
                u_sat.valid_cycles == u_sat.last_valid_cycle - u_sat.first_valid_cycle + 1,
@@ -728,6 +753,91 @@ task automatic test_input_rate_short();
           ));
 endtask
 
+// short 4096-QAM frames that each take one pass, a cap of one iteration on
+// some streams and bypass on the others, back to back on the memory lane
+// while the satellite port sends a cell every satellite cycle; consecutive
+// short frames fill quarters of a normal slot while its other quarters are
+// being decoded, whose first touches hold the pool against their chunks
+task automatic test_input_rate_onepass();
+  bit ok;
+  string name = STREAMS >= 8 ? "top_input_onepass_large" : "top_input_onepass_small";
+  int unsigned capped[2];
+  int unsigned bypassed[2];
+  int unsigned beside = 0;
+  int unsigned run = 0;
+  int unsigned longest_run = 0;
+  int longest_last = -1;
+  int last_slot = -1;
+  int unsigned memory_frames;
+  run_input_short_case(name, 1_000_000, ok);
+  if (!ok) tb_info("the case did not complete; the figures below cover the frames seen");
+
+  // the case must hold one-pass frames only, of both kinds
+  for (int lane = 0; lane < 2; lane++) begin
+    capped[lane]   = 0;
+    bypassed[lane] = 0;
+  end
+  foreach (frames[n]) begin
+    logic [31:0] status0 = expected_word(frames[n].stream, frames[n].index, 0);
+    logic [31:0] status1 = expected_word(frames[n].stream, frames[n].index, 1);
+    if (status0[REC_ID_BYPASS_SHIFT] === 1'b1) bypassed[frames[n].lane]++;
+    else if (status1[7:0] === 8'd1) capped[frames[n].lane]++;
+    else
+      tb_error($sformatf(
+               "frame %0d: the model runs it %0d iterations, not one pass", n, status1[7:0]));
+  end
+  tb_check(capped[0] != 0, "the case needs memory frames capped at one iteration");
+  tb_check(bypassed[0] + bypassed[1] != 0, "the case needs bypass frames");
+  $display(
+      "INPUT RATE ONEPASS case %s: memory lane %0d capped and %0d bypass frames, satellite lane %0d capped and %0d bypass frames",
+      name, capped[0], bypassed[0], capped[1], bypassed[1]);
+
+  check_input_short("INPUT RATE ONEPASS");
+
+  // consecutive memory frames in one normal slot (subslot 4p + q is quarter
+  // q of slot p), and frames whose cells arrived while another quarter of
+  // their slot was being decoded
+  memory_frames = u_dut.u_perf_monitor.lane_frames[0].size();
+  tb_check_eq(64'(u_dut.u_perf_monitor.lane_frame_subslots[0].size()), 64'(memory_frames),
+              "memory frames with a slot and memory frames at the demapper");
+  for (
+      int k = 0; k < memory_frames && k < u_dut.u_perf_monitor.lane_frame_subslots[0].size(); k++
+  ) begin
+    int slot = int'(u_dut.u_perf_monitor.lane_frame_subslots[0][k]);
+    longint first = u_dut.u_perf_monitor.lane_frames[0][k].first_cell;
+    longint last = u_dut.u_perf_monitor.lane_frames[0][k].last_cell;
+    run = k > 0 && slot / 4 == last_slot / 4 ? run + 1 : 1;
+    if (run > longest_run) begin
+      longest_run  = run;
+      longest_last = k;
+    end
+    last_slot = slot;
+    foreach (u_dut.u_perf_monitor.decoded[d]) begin
+      if (int'(u_dut.u_perf_monitor.decoded[d].subslot) / 4 == slot / 4 &&
+          int'(u_dut.u_perf_monitor.decoded[d].subslot) != slot &&
+          u_dut.u_perf_monitor.decoded[d].first_issue >= 0 &&
+          u_dut.u_perf_monitor.decoded[d].first_issue <= last &&
+          u_dut.u_perf_monitor.decoded[d].last_issue >= first) begin
+        beside++;
+        break;
+      end
+    end
+  end
+  $display(
+      "INPUT RATE ONEPASS pool: %0d of %0d memory frames filled a quarter while another quarter of their normal slot was decoded; longest run of consecutive memory frames in one normal slot %0d (memory frames %0d to %0d); %0d frames decoded or bypassed",
+      beside, memory_frames, longest_run, longest_last - int'(longest_run) + 1, longest_last,
+      u_dut.u_perf_monitor.decoded.size());
+  tb_check(
+      longest_run >= 3, $sformatf(
+      "no three consecutive memory frames went into one normal slot (longest run %0d)", longest_run
+      ));
+  tb_check(2 * beside >= memory_frames, $sformatf(
+           "only %0d of %0d memory frames filled a quarter beside a decode in their normal slot",
+           beside,
+           memory_frames
+           ));
+endtask
+
 task automatic run_perf_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -736,6 +846,7 @@ task automatic run_perf_test(input string name, output bit found);
     "input_rate": test_input_rate("top_input");
     "input_rate_memory": test_input_rate("top_input_memory");
     "input_rate_short": test_input_rate_short();
+    "input_rate_onepass": test_input_rate_onepass();
     default: found = 1'b0;
   endcase
 endtask
