@@ -166,12 +166,22 @@ test                    frames
                         satellite modulations back to back at one cell a
                         satellite cycle, 53 frames in all, so that the pool
                         turns over
+``input_rate_onepass``  short 4096-QAM frames of one pass each (CAP 1 or
+                        bypass), back to back on the memory lane and at one
+                        cell a satellite cycle on the satellite lane, filling
+                        quarters of normal slots whose other quarters are
+                        being decoded
 ======================  ======================================================
 
 ``input_rate_short`` prints each frame's longest refused run and the worst of
 all (``INPUT RATE SHORT``), and fails unless every frame of the case reaches
 the demapper exactly once. It passes in both builds, with no cell refused at
-either input.
+either input. ``input_rate_onepass`` prints the same figures
+(``INPUT RATE ONEPASS``) and passes in both builds, with no cell refused at
+either input. In the large build 21 of its 24 memory frames were filled
+while another quarter of their normal slot was being decoded, with 659
+cycles of chunk backpressure from the pool, and in the small build 13 of 14
+with 36 cycles.
 
 The bound checkers assert the rules that these tests rest on in every
 simulation: the two beats after a header at the cell input's port are its
