@@ -769,6 +769,9 @@ task automatic test_input_rate_onepass();
   int longest_last = -1;
   int last_slot = -1;
   int unsigned memory_frames;
+  longint gap_min = -1;
+  longint gap_max = -1;
+  longint gap_idle = 0;
   run_input_short_case(name, 1_000_000, ok);
   if (!ok) tb_info("the case did not complete; the figures below cover the frames seen");
 
@@ -823,6 +826,16 @@ task automatic test_input_rate_onepass();
       end
     end
   end
+  for (int k = 1; k < memory_frames; k++) begin
+    longint gap = u_dut.u_perf_monitor.lane_frames[0][k].gap;
+    if (gap < 0) continue;
+    if (gap_min < 0 || gap < gap_min) gap_min = gap;
+    if (gap > gap_max) gap_max = gap;
+    gap_idle += u_dut.u_perf_monitor.lane_frames[0][k].gap_idle;
+  end
+  $display(
+      "INPUT RATE ONEPASS memory lane: %0d to %0d cycles between the last cell of a frame and the first of the next, %0d of them idle in all",
+      gap_min, gap_max, gap_idle);
   $display(
       "INPUT RATE ONEPASS pool: %0d of %0d memory frames filled a quarter while another quarter of their normal slot was decoded; longest run of consecutive memory frames in one normal slot %0d (memory frames %0d to %0d); %0d frames decoded or bypassed",
       beside, memory_frames, longest_run, longest_last - int'(longest_run) + 1, longest_last,
