@@ -178,10 +178,10 @@ all (``INPUT RATE SHORT``), and fails unless every frame of the case reaches
 the demapper exactly once. It passes in both builds, with no cell refused at
 either input. ``input_rate_onepass`` prints the same figures
 (``INPUT RATE ONEPASS``) and passes in both builds, with no cell refused at
-either input. In the large build 21 of its 24 memory frames were filled
-while another quarter of their normal slot was being decoded, with 659
-cycles of chunk backpressure from the pool, and in the small build 13 of 14
-with 36 cycles.
+either input. In ``make test-top-input_rate_onepass TB_CONFIG=large`` 21 of
+its 24 memory frames were filled while another quarter of their normal slot
+was being decoded, with 659 cycles of chunk backpressure from the pool, and
+with ``TB_CONFIG=small`` 13 of 14 with 36 cycles.
 
 The bound checkers assert the rules that these tests rest on in every
 simulation: the two beats after a header at the cell input's port are its
