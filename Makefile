@@ -54,14 +54,16 @@ test:
 -include dv/coverage/coverage.mk
 include tools/tools.mk
 
-# deliberate test bugs of the units whose own tests pass
+# deliberate test bugs of the units whose own tests pass, or only the rows
+# named in MUTANT_IDS
 MUTANT_UNITS ?=
+MUTANT_IDS ?=
 
 .PHONY: mutants mutants-equiv
 # a row that make mutants-equiv proves equivalent can only survive its bench,
 # so make mutants leaves it to that proof
 mutants:
-	BUILD=$(BUILD) MUTANTS_PROVED="$(MUTANTS_EQUIVALENT)" dv/mutants/run.sh $(MUTANT_UNITS)
+	BUILD=$(BUILD) MUTANTS_PROVED="$(MUTANTS_EQUIVALENT)" MUTANT_IDS="$(MUTANT_IDS)" dv/mutants/run.sh $(MUTANT_UNITS)
 
 # surviving mutants proved equivalent to the design by a SymbiYosys miter
 MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47 M48 M52 M58 M61

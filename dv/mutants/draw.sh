@@ -24,10 +24,12 @@ seed=${2:-megrez}
 shift 2 || true
 only_units=("$@")
 
+# the common folder's FIFO is exercised by the input-path bench; its other
+# files have benches of their own, so a draw there names the FIFO with --files
 declare -A unit_test=(
   [regs]=sim-regs [cellin]=sim-cellin [demap]=sim-inpath [bitdi]=sim-inpath
   [pool]=sim-poolout [out]=sim-poolout [seq]=sim-decoder [ldpc]=sim-decoder
-  [bch]=sim-bch
+  [bch]=sim-bch [common]=sim-inpath
 )
 
 control_re='valid|ready|state|count|cnt|_en|enable|last|full|empty|busy|idle|grant|req|ptr|index|pending|stall|hazard|flush|pause|quota|free|kind|addr|_ok'

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # applies each mutant of the given units to a copy of the tree and runs its
-# test there; a mutant is killed only when the test runs and reports a failure
+# test there; a mutant is killed only when the test runs and reports a failure.
+# MUTANT_IDS narrows the rows to those ids.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -8,6 +9,7 @@ build=${BUILD:-build}
 work=$build/mutants
 mkdir -p "$work"
 units=" $* "
+ids_only=" ${MUTANT_IDS:-} "
 jobs=${MUTANT_JOBS:-$(nproc)}
 
 # one mutant in its own copy; the verdict goes to $work/$id.result
@@ -67,7 +69,8 @@ PY
 # the vector sets are made once, before any copy, because the BCH set alone
 # takes gigabytes to make; a step that runs beside this one must not be making
 # them at the same time. Only the decoder and BCH benches read them.
-if awk -F'\t' -v units="$units" '$1 ~ /^M/ && (units == "  " || index(units, " " $2 " ")) && $8 ~ /^sim-(decoder|bch)/ { found = 1 }
+if awk -F'\t' -v units="$units" -v ids="$ids_only" '$1 ~ /^M/ && (units == "  " || index(units, " " $2 " ")) &&
+    (ids == "  " || index(ids, " " $1 " ")) && $8 ~ /^sim-(decoder|bch)/ { found = 1 }
     END { exit !found }' "$table"; then
   make --no-print-directory test-vectors >"$work/vectors.log" 2>&1 ||
     echo "vector generation failed, see $work/vectors.log"
@@ -78,6 +81,7 @@ while IFS=$'\t' read -r id unit file line class old new test; do
   [ "$id" = id ] && continue
   [[ "$id" == "#"* ]] && continue
   [ -n "${*}" ] && [[ "$units" != *" $unit "* ]] && continue
+  [ -n "${MUTANT_IDS:-}" ] && [[ "$ids_only" != *" $id "* ]] && continue
   ids+=("$id")
   rm -f "$work/$id.result"
   if [[ " ${MUTANTS_PROVED:-} " == *" $id "* ]]; then
