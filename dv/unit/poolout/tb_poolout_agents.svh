@@ -151,14 +151,13 @@ task automatic fill_frame(input int sub, input bit every_group);
   end
 endtask
 
-// admits a frame (retrying while refused), fills it and ends it by plan
-task automatic run_frame(input int stream, input bit is_short, input plan_e plan,
-                         input bit every_group, output int sub);
-  logic [3:0] error_code;
+// admits a frame (retrying while refused) and fills it, an aborted frame only
+// its first group; finish_frame ends it by plan
+task automatic start_frame(input int stream, input bit is_short, input plan_e plan,
+                           input bit every_group, output int sub);
   mgz_frame_t frame;
   bit granted;
   int tries;
-  error_code = 4'd0;
   tries = 0;
   do begin
     frame = make_frame(stream, is_short, LANE_MEM, plan == PLAN_BYPASS);
@@ -172,21 +171,40 @@ task automatic run_frame(input int stream, input bit is_short, input plan_e plan
   end
   if (plan == PLAN_ABORT) begin
     fill_group(sub, 0);
-    end_frame(sub, CHUNK_END_ABORT);
     return;
   end
   fill_frame(sub, every_group);
+endtask
+
+task automatic finish_frame(input int sub);
+  logic [3:0] error_code;
+  plan_e plan;
+  int stream;
+  if (sub < 0) return;
+  plan   = tb_plan[sub];
+  stream = int'(tb_frame[sub].stream);
+  if (plan == PLAN_ABORT) begin
+    end_frame(sub, CHUNK_END_ABORT);
+    return;
+  end
+  error_code = 4'd0;
   if (plan == PLAN_BITDI_ERROR) begin
     error_code  = 4'($urandom_range(0, 4));
     tb_err[sub] = error_code == 4'(ERR_NONE) ? ERR_TABLE : mgz_frame_err_e'(error_code);
     expect_frame_error++;
   end
   if (plan == PLAN_LOST) begin
-    lost_plan[stream*65536+int'(frame.index)] = 1;
+    lost_plan[stream*65536+int'(tb_frame[sub].index)] = 1;
     expect_record_lost++;
   end
   expect_records[stream].push_back(sub);
   end_frame(sub, plan == PLAN_BITDI_ERROR ? CHUNK_END_ERROR : CHUNK_END_OK, error_code);
+endtask
+
+task automatic run_frame(input int stream, input bit is_short, input plan_e plan,
+                         input bit every_group, output int sub);
+  start_frame(stream, is_short, plan, every_group, sub);
+  finish_frame(sub);
 endtask
 
 // decoder stand-in: first-touch reads, hard decisions, decoded report
@@ -606,6 +624,10 @@ int deep_done_queue = 0;
 int both_reads = 0;
 // chunk writes to the slot of a first-touch run in its cycles after the read
 int run_writes = 0;
+// frame ends that enter the decode queue in the cycle it hands on a frame,
+// with one frame in it and with several
+int decode_pass_one = 0;
+int decode_pass_more = 0;
 int pending_free = -1;
 bit pending_out_free = 0;
 bit check_index = 0;
@@ -656,6 +678,10 @@ always @(posedge clk) begin
     if (ft_valid && !ft_read && u_pool.chunk_write_p0 &&
         ft_subslot[SUBSLOT_W-1:2] == u_pool.chunk_head.subslot[SUBSLOT_W-1:2]) begin
       run_writes++;
+    end
+    if (u_pool.decode_push_p0 && u_pool.decode_pop_p0) begin
+      if (u_pool.decode_count_q == 1) decode_pass_one++;
+      else decode_pass_more++;
     end
   end
 end

@@ -457,6 +457,45 @@ task automatic test_reset();
   end_test("reset_mid_traffic");
 endtask
 
+// frames ended back to back, so that a frame enters the decode queue in the
+// cycle it hands one on: behind a single frame, which a bit deinterleaver
+// error leaves at once, and behind several, while the decoder takes a held
+// frame with such errors queued behind it
+task automatic test_back_to_back_ends();
+  int subs[$];
+  int sub;
+  int one_before;
+  int more_before;
+  begin_test("back_to_back_ends");
+  one_before  = decode_pass_one;
+  more_before = decode_pass_more;
+  for (int n = 0; n < 6; n++) begin
+    start_frame(n % STREAMS, 1'b1, n == 5 ? PLAN_GOOD : PLAN_BITDI_ERROR, 1'b0, sub);
+    subs.push_back(sub);
+  end
+  foreach (subs[n]) finish_frame(subs[n]);
+  wait_drained("back_to_back_ends");
+
+  // the decoder's take is some cycles late, so the rounds repeat until a
+  // frame end meets a hand-on from a queue of several
+  for (int round = 0; round < 8 && decode_pass_more == more_before; round++) begin
+    subs.delete();
+    seq_hold = 1;
+    run_frame(0, 1'b1, PLAN_GOOD, 1'b0, sub);
+    for (int n = 0; n < 3; n++) run_frame(n % STREAMS, 1'b1, PLAN_BITDI_ERROR, 1'b0, sub);
+    for (int n = 0; n < 4; n++) begin
+      start_frame((n + 1) % STREAMS, 1'b1, n % 2 == 0 ? PLAN_GOOD : PLAN_BITDI_ERROR, 1'b0, sub);
+      subs.push_back(sub);
+    end
+    seq_hold = 0;
+    foreach (subs[n]) finish_frame(subs[n]);
+    wait_drained("back_to_back_ends");
+  end
+  if (decode_pass_one == one_before) fail("no frame end met a hand-on from a queue of one");
+  if (decode_pass_more == more_before) fail("no frame end met a hand-on from a queue of several");
+  end_test("back_to_back_ends");
+endtask
+
 function automatic bit seq_frame_busy();
   return ft_valid || hd_valid || !pool_idle;
 endfunction
@@ -496,6 +535,7 @@ initial begin
   test_short_quota();
   test_flow(frames);
   test_reset();
+  test_back_to_back_ends();
 
   $display("records checked %0d, first-touch reads %0d, releases %0d", records_checked, ft_reads,
            releases_seen);
@@ -505,6 +545,8 @@ initial begin
            ft_runs_held, run_writes);
   $display("        readback waiting %0d, several streams with done frames %0d", readback_waits,
            deep_done_queue);
+  $display("        frame end beside a hand-on from the decode queue of one %0d, of several %0d",
+           decode_pass_one, decode_pass_more);
   if (errors != errors_in_tests) begin
     failed++;
     $display("FAIL bench_checks (%0d errors outside the tests)", errors - errors_in_tests);
