@@ -175,6 +175,32 @@ module tb_decoder
     end
   end
 
+  // the pool's port rule: a read only with a first-touch issue, and a
+  // first-touch issue without one continues the run before it on its group
+  int ft_port_faults;
+  logic ft_valid_q;
+  logic [SUBSLOT_W-1:0] ft_subslot_q;
+  logic [GROUP_W-1:0] ft_group_q;
+  logic ft_read_stray;
+  logic ft_run_unread;
+
+  assign ft_read_stray = seq_pool_ft_read && !seq_pool_ft_valid;
+  assign ft_run_unread = seq_pool_ft_valid && !seq_pool_ft_read &&
+      !(ft_valid_q && ft_subslot_q == seq_pool_ft_subslot && ft_group_q == seq_pool_ft_group);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ft_valid_q <= 1'b0;
+    end else begin
+      ft_valid_q   <= seq_pool_ft_valid;
+      ft_subslot_q <= seq_pool_ft_subslot;
+      ft_group_q   <= seq_pool_ft_group;
+      if (ft_read_stray || ft_run_unread) begin
+        ft_port_faults <= ft_port_faults + 1;
+      end
+    end
+  end
+
   longint hd_writes[MAX_FRAMES];
   int reported;
   int late_writes;
@@ -668,6 +694,7 @@ module tb_decoder
     cycles = 0;
     since_report = 0;
     late_writes = 0;
+    ft_port_faults = 0;
     total_issues = 0;
     reset_request = 1'b0;
     reset_fired = 1'b0;
@@ -735,6 +762,11 @@ module tb_decoder
     if (late_writes != 0) begin
       $display("FAIL late_writes: %0d hard-decision writes after their frame's report",
                late_writes);
+      failed++;
+    end
+    if (ft_port_faults != 0) begin
+      $display("FAIL first_touch_port: %0d pool reads outside the first cycle of a first-touch run",
+               ft_port_faults);
       failed++;
     end
     if (reported == frames && hazard_limit >= 0.0) begin
