@@ -74,9 +74,10 @@ survives ``make mutants``.
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
 
-No mutant of the sequencer or the register block survives, and of the
-demapper only M52, which is proved equivalent (``make mutants
-MUTANT_UNITS=demap`` on the final RTL: 8 killed, M52 left to its proof).
+No mutant of the sequencer, the pool, the common FIFO or the register block
+survives, and of the demapper only M52, which is proved equivalent (``make
+mutants MUTANT_UNITS="seq pool demap cellin common"``: 33 killed, M07, M19,
+M52 and M58 left to their proofs).
 
 One mutant (M30) is waived on a written argument. The proofs are SymbiYosys
 miters, not eqy or mcy runs, because eqy matches the two designs' state and
@@ -148,12 +149,11 @@ These do not fail a test today.
   demapper moved by up to 150 ps between runs of similar RTL.
 - A satellite frame of a rotated table set takes a pool slot for its whole
   length before it ends with TABLE, as the specification requires.
-- No mutant row was drawn from the lines that the short-frame input-rate
-  fix changed (the first-touch run in the sequencer and pool, the pool's
-  decode-queue head, the demapper's pacing of header and table beats, the
-  cell input's header run and the 64-entry chunk queue) or from the common
-  FIFO's wrap at its depth. The rows of the table follow their lines where
-  these changes moved them.
+- No mutant row covers the bit deinterleaver's chunk queue of 64 entries.
+  Its change is a depth constant, and the draw script takes no line from
+  constants. M70 mutates the wrap of the common FIFO, of which the queue is
+  an instance, and the other lines of the short-frame fix carry M62 to M69
+  (:doc:`verification`).
 - The pool's order checker keeps pair matrices, so a frame that waits for
   any time keeps its place (:doc:`verification`). A wait long enough to wrap
   the old numbering, with many frames admitted and aborted meanwhile, was

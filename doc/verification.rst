@@ -180,7 +180,15 @@ demapper takes a header or table beat only behind at most 20 beats, and the
 pool reads a first-touch group only in the first cycle of its run and keeps
 the run's subslot and group after it (``a_ft_read_in_run``,
 ``a_ft_run_held``). The pool bench holds first-touch runs of one to eight
-cycles and writes chunks to the run's slot meanwhile.
+cycles and writes chunks to the run's slot meanwhile. The decoder bench has
+no pool, so its pool model checks the same rule at the sequencer's port and
+fails the run (``first_touch_port``) on a read without a first-touch issue
+or on a first-touch issue without a read that does not continue the run
+before it on the same subslot and group. The pool bench's
+``back_to_back_ends`` ends frames on consecutive cycles, so that a frame
+enters the decode queue in the cycle the queue hands one on, once behind a
+single frame and once behind several, and it fails unless both happen. The
+earlier tests of ``make sim-poolout`` made neither.
 
 Running
 -------
@@ -585,16 +593,104 @@ demapper rows that it runs, in 6 minutes of wall time. M51, M53, M54 and M55
 failed first in the same runs as in the table below, and M22, M36 and M49 in
 ``qpsk_seq`` seed 1. ``dv/mutants/equiv.sh M52`` proved M52 equivalent again.
 
+The rows M62 to M70 were drawn from the lines that the short-frame
+input-rate fix added or changed and from the common FIFO's wrap at its
+depth. Each change was drawn against the commit before it and from its own
+files:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh --since ca49cde \
+     --files 'rtl/seq/mgz_seq.sv rtl/pool/mgz_pool.sv rtl/pool/mgz_pool_llr.sv' \
+     2 megrez-short-frame seq pool
+   dv/mutants/draw.sh --since 946b439 --files rtl/demap/mgz_demap.sv \
+     4 megrez-short-frame demap
+   dv/mutants/draw.sh --since be0916f \
+     --files 'rtl/cellin/mgz_cellin.sv rtl/cellin/mgz_cellin_lane_out.sv' \
+     2 megrez-short-frame cellin
+   dv/mutants/draw.sh --since 7bd44ef --files rtl/bitdi/mgz_bitdi.sv \
+     2 megrez-short-frame bitdi
+   dv/mutants/draw.sh --since 61c7995 --files rtl/common/mgz_fifo.sv \
+     1 megrez-short-frame common
+
+The pool's lines since the first-touch change also hold those of the
+decode-queue head register, which came later, so the pool's draw covered
+both changes, and its control row (M63) fell on the head register. The
+sequencer's new lines hold no control line, so its draw gave one data row.
+The demapper's new lines hold one data line, so its draw of four gave two
+control rows and one data row. The bit deinterleaver's change is the depth
+constant of its chunk queue, from which the script takes no line, so its
+draw gave no row. The chunk queue is an instance of the common FIFO, whose
+wrap M70 mutates. For the FIFO the script gained a unit for the common
+folder, tested by the input-path bench, which is the only unit bench that
+holds the FIFO (the demapper's output queue and the chunk queue). Four of the
+nine rows are control lines. The table was committed before any of them ran.
+
+``make mutants MUTANT_IDS="M62 M63 M64 M65 M66 M67 M68 M69 M70"
+MUTANT_JOBS=2`` killed seven rows and left M62 and M63 (71 s of wall
+time). ``MUTANT_IDS`` narrows a run to the rows it names.
+
+M62 makes the sequencer request a pool read on every issue. The decoder
+bench has no pool, and its pool model read the group on each request, so
+the extra reads changed nothing that the bench compared. The model now also
+checks the pool's port rule (``first_touch_port``, see the first-touch run
+above) and fails M62 in the large build's first run.
+
+M63 inverts the test of the decode queue's head bypass for a push and a pop
+in the same cycle. With one frame in the queue the head then takes a stale
+entry, and with several the new frame instead of the next one. No test of
+the pool bench had ended a frame in the cycle the queue handed one on
+(``make sim-poolout`` counted none in either build). The new test
+``back_to_back_ends`` does so, behind one frame and behind several, and the
+pool's checker (``a_decode_head``) and the order checker fail M63 there,
+followed by records the bench did not expect and the test's watchdog.
+
+With both tests in, ``make mutants MUTANT_UNITS="seq pool demap cellin
+common" MUTANT_JOBS=2`` ran every row of those units in 8.3 minutes of wall
+time (15.5 minutes of user CPU time). It killed all 33 rows that it runs,
+M62 to M70 among them, and left M07, M19, M52 and M58 to their proofs.
+
+======  =============================  =======  ===========================
+mutant  fault                          class    verdict
+======  =============================  =======  ===========================
+M62     first-touch read requested on  data     killed, ``first_touch_port``
+        every issue                             (decoder, large build)
+M63     head bypass inverted on a      control  killed,
+        push and pop in one cycle               ``back_to_back_ends``
+M64     chunk write held back for a    data     killed, ``error_records``
+        read of another slot only
+M65     header or table beat taken     control  killed, ``qam`` seed 6
+        behind 21 beats
+M66     cells paced as header and      control  killed, ``column_row`` seed
+        table beats, headers not                10
+M67     cell taken with the queue      data     killed, ``qpsk_lanes_abort``
+        full                                    seed 4
+M68     port offers a beat only when   control  killed,
+        both lanes have one                     ``sat_single_frame``
+M69     header run counts down         data     killed, large build
+        without a take, and a beat              (``header_run_back_to_back``)
+        outside a run starts one
+M70     FIFO pointers stay at 0        data     killed, ``qpsk_seq`` seed 1
+======  =============================  =======  ===========================
+
+M65 and M69 leave every compared output intact in the runs that caught
+them. The demapper's checker fails M65 (a header or table beat taken behind
+more than 20 beats), and the cell input's checker fails M69
+(``header_run_back_to_back``). M66 refused cells at full pool rate, and M67
+pushed into the full output queue, which the FIFO's checker and the
+compared beats and chunks caught.
+
 ==================  ====  ======  =================  ======  =================
 unit                rows  killed  proved equivalent  waived  test
 ==================  ====  ======  =================  ======  =================
-sequencer           4     4       none               none    ``sim-decoder``
-demapper            8     7       M52                none    ``sim-inpath``
-cell input          11    8       M07, M19, M58      none    ``sim-cellin``
+sequencer           5     5       none               none    ``sim-decoder``
+demapper            11    10      M52                none    ``sim-inpath``
+cell input          13    10      M07, M19, M58      none    ``sim-cellin``
 register block      5     5       none               none    ``sim-regs``
-pool                5     5       none               none    ``sim-poolout``
+pool                7     7       none               none    ``sim-poolout``
 BCH decoder         5     3       M21, M26           none    ``sim-bch``
 bit deinterleaver   7     4       M47, M48, M61      none    ``sim-inpath``
+common FIFO         1     1       none               none    ``sim-inpath``
 ==================  ====  ======  =================  ======  =================
 
 The rows of rotated constellations and the run that first failed in each
