@@ -9,7 +9,6 @@ bch/mgz_bch.sv
 bch/mgz_bch_bm.sv
 bch/mgz_bch_chien.sv
 bch/mgz_bch_correct.sv
-bch/mgz_bch_fifo.sv
 bch/mgz_bch_search.sv
 bch/mgz_bch_syndrome.sv
 bitdi/mgz_bitdi.sv

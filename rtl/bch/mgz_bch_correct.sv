@@ -53,7 +53,7 @@ module mgz_bch_correct
   logic [COUNT_W:0] occupied;
   logic [CIRC_SIZE-1:0] flip_s2;
   logic [CIRC_SIZE:0] fifo_head;
-  logic fifo_not_empty;
+  logic fifo_head_valid;
 
   assign bch_out_req_ready = out_of_reset && (state_q == COR_IDLE);
   assign accept = out_bch_req_valid && bch_out_req_ready;
@@ -134,21 +134,21 @@ module mgz_bch_correct
     end
   end
 
-  mgz_bch_fifo #(
+  mgz_fifo #(
       .WIDTH(CIRC_SIZE + 1),
       .DEPTH(FIFO_DEPTH)
   ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (read_s2_q.valid),
-      .push_data({read_s2_q.last, pool_bch_hd_rd_data ^ flip_s2}),
-      .pop      (bch_out_valid && out_bch_ready),
-      .head_data(fifo_head),
-      .not_empty(fifo_not_empty),
-      .count    (fifo_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (read_s2_q.valid),
+      .push_data ({read_s2_q.last, pool_bch_hd_rd_data ^ flip_s2}),
+      .pop       (bch_out_valid && out_bch_ready),
+      .head_valid(fifo_head_valid),
+      .head_data (fifo_head),
+      .count     (fifo_count)
   );
 
-  assign bch_out_valid = fifo_not_empty;
+  assign bch_out_valid = fifo_head_valid;
   assign bch_out_data  = fifo_head[CIRC_SIZE-1:0];
   assign bch_out_last  = fifo_head[CIRC_SIZE];
 

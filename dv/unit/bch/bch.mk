@@ -9,7 +9,7 @@ BCH_RTL := \
   rtl/common/mgz_ram_pkg.sv \
   rtl/common/mgz_ram_1r1w.sv \
   rtl/bch/mgz_bch_gf_pkg.sv \
-  rtl/bch/mgz_bch_fifo.sv \
+  rtl/common/mgz_fifo.sv \
   rtl/bch/mgz_bch_syndrome.sv \
   rtl/bch/mgz_bch_bm.sv \
   rtl/bch/mgz_bch_chien.sv \
@@ -17,7 +17,7 @@ BCH_RTL := \
   rtl/bch/mgz_bch_correct.sv \
   rtl/bch/mgz_bch.sv
 
-BCH_TB := rtl/common/mgz_ram_1r1w_chk.sv rtl/bch/mgz_bch_chk.sv dv/unit/bch/tb_bch.sv
+BCH_TB := rtl/common/mgz_fifo_chk.sv rtl/common/mgz_ram_1r1w_chk.sv rtl/bch/mgz_bch_chk.sv dv/unit/bch/tb_bch.sv
 
 BCH_SIM_FLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module tb_bch -j 2 --output-split 3000 $(VERILATOR_SPLIT)
