@@ -367,7 +367,7 @@ module mgz_cellin
   // before it on the same lane leaves its delay line, and then refuses the
   // second beat behind the header, which must therefore not be a cell of
   // the other lane.
-  logic [1:0] run_left_q;
+  logic [HEADER_RUN_W-1:0] run_left_q;
   logic run_sat_q;
   logic run_active;
   logic beat_take;
@@ -389,10 +389,10 @@ module mgz_cellin
     end else begin
       held_mem_q <= !select_sat && mem_out_valid && !demap_cellin_ready;
       if (beat_take && cellin_demap_beat.kind == BEAT_HDR) begin
-        run_left_q <= 2'd2;
+        run_left_q <= HEADER_RUN_W'(HEADER_RUN - 1);
         run_sat_q  <= select_sat;
       end else if (beat_take && run_active) begin
-        run_left_q <= run_left_q - 2'd1;
+        run_left_q <= run_left_q - 1'b1;
       end
     end
   end

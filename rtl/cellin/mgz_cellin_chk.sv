@@ -1,5 +1,6 @@
 module mgz_cellin_chk
   import mgz_pkg::*;
+  import mgz_cellin_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -208,7 +209,7 @@ module mgz_cellin_chk
 
   // the two beats after a header are its own first table words, offered in
   // the cycles right after it and kept until they are taken
-  logic [1:0] header_run_q;
+  logic [HEADER_RUN_W-1:0] header_run_q;
   mgz_lane_e header_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,10 +217,10 @@ module mgz_cellin_chk
       header_run_q  <= '0;
       header_lane_q <= LANE_MEM;
     end else if (beat_fire && cellin_demap_beat.kind == BEAT_HDR) begin
-      header_run_q  <= 2'd2;
+      header_run_q  <= HEADER_RUN_W'(HEADER_RUN - 1);
       header_lane_q <= cellin_demap_beat.lane;
     end else if (beat_fire && header_run_q != '0) begin
-      header_run_q <= header_run_q - 2'd1;
+      header_run_q <= header_run_q - 1'b1;
     end
   end
 

@@ -1,5 +1,6 @@
 module mgz_cellin_lane_out
   import mgz_pkg::*;
+  import mgz_cellin_pkg::*;
 #(
     parameter mgz_lane_e LANE = LANE_MEM
 ) (
@@ -36,8 +37,6 @@ module mgz_cellin_lane_out
 
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_W = $clog2(FIFO_DEPTH);
-  // a header and the table words that leave with it
-  localparam int unsigned HEADER_RUN = 3;
   localparam int unsigned PREFETCH = 8;
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH);
 

@@ -2,6 +2,10 @@ package mgz_cellin_pkg;
 
   import mgz_pkg::*;
 
+  // a header and its first two table words leave back to back
+  localparam int unsigned HEADER_RUN = 3;
+  localparam int unsigned HEADER_RUN_W = $clog2(HEADER_RUN);
+
   // satellite frame start at the head of the fifo
   typedef struct packed {
     logic drop_only;
