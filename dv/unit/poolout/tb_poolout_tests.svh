@@ -378,6 +378,104 @@ task automatic test_short_quota();
   end_test("short_quota");
 endtask
 
+// one satellite frame of the stream, admitted and aborted, or refused with
+// its index spent as the cell input does; returns whether it was admitted
+task automatic satellite_pass(input int stream, output bit admitted);
+  mgz_frame_t frame;
+  int sub;
+  frame = make_frame(stream, $urandom_range(0, 3) != 0, LANE_SAT, 1'b0);
+  request_slot(frame, PLAN_ABORT, admitted, sub);
+  if (!admitted) begin
+    next_index[stream]++;
+    return;
+  end
+  fill_group(sub, 0);
+  end_frame(sub, CHUNK_END_ABORT);
+endtask
+
+// A done frame waits behind a full output ring while more than 32 frames of
+// its stream are admitted and aborted, so that an admission number modulo 32
+// would wrap. A second frame is admitted 17 admissions after the first, so
+// that such a number would also put it ahead of the first when the ring opens.
+task automatic test_long_wait();
+  localparam int unsigned BEFORE_SECOND = 16;
+  localparam int unsigned AFTER_SECOND = 24;
+  int stream;
+  int subs[3];
+  int admitted;
+  int refused;
+  int out_before;
+  bit granted;
+  begin_test("long_wait");
+  stream = STREAMS - 1;
+  stream_cfg[stream].source = LANE_SAT;
+  stream_cfg[stream].slot_quota = QUOTA_W'(1);
+  ring_frozen[stream] = 1;
+  stream_cfg[stream].out_rd_index = INDEX_W'((tb_wr_index[stream] + 1) % RING_SIZE);
+  out_before = frames_out[stream];
+  admitted = 0;
+  refused = 0;
+
+  run_satellite_frame(stream, subs[0]);
+  while (!head_valid[stream]) @(negedge clk);
+
+  while (admitted < BEFORE_SECOND) begin
+    satellite_pass(stream, granted);
+    if (granted) admitted++;
+    else refused++;
+  end
+  run_satellite_frame(stream, subs[1]);
+  admitted++;
+  while (admitted < BEFORE_SECOND + 1 + AFTER_SECOND) begin
+    satellite_pass(stream, granted);
+    if (granted) admitted++;
+    else refused++;
+  end
+  run_satellite_frame(stream, subs[2]);
+  admitted++;
+  // frames are corrected in order, so the last frame's result closes the wait
+  do @(posedge clk); while (!(result_valid && int'(result.subslot) == subs[2]));
+  repeat (100) @(negedge clk);
+
+  $display("%0d admissions and %0d refusals of stream %0d while its first frame waited", admitted,
+           refused, stream);
+  if (admitted <= 32) fail($sformatf("only %0d admissions during the wait", admitted));
+  if (frames_out[stream] != out_before) fail("a frame left while the output ring was full");
+  if (!head_valid[stream]) fail("the stream shows no finished frame while it waits");
+  ring_frozen[stream] = 0;
+  wait_drained("long_wait");
+  if (frames_out[stream] != out_before + 3) begin
+    fail($sformatf("%0d frames left after the wait, expected 3", frames_out[stream] - out_before));
+  end
+  configure();
+  $display("long_wait ran %0d cycles", cycle - test_start);
+  end_test("long_wait");
+endtask
+
+// a good short satellite frame, filled and ended; a refusal spends its index
+task automatic run_satellite_frame(input int stream, output int sub);
+  mgz_frame_t frame;
+  bit granted;
+  int tries;
+  tries = 0;
+  do begin
+    frame = make_frame(stream, 1'b1, LANE_SAT, 1'b0);
+    request_slot(frame, PLAN_GOOD, granted, sub);
+    if (!granted) begin
+      next_index[stream]++;
+      repeat ($urandom_range(5, 40)) @(negedge clk);
+    end
+    tries++;
+  end while (!granted && tries < 2000);
+  if (!granted) begin
+    fail($sformatf("satellite frame of stream %0d never got a slot", stream));
+    return;
+  end
+  fill_frame(sub, 1'b0);
+  expect_records[stream].push_back(sub);
+  end_frame(sub, CHUNK_END_OK);
+endtask
+
 // bench view of a pool and output unit that start empty
 task automatic bench_after_reset();
   for (int i = 0; i < SUBSLOTS; i++) begin
@@ -494,6 +592,7 @@ initial begin
   test_readback();
   test_flush();
   test_short_quota();
+  test_long_wait();
   test_flow(frames);
   test_reset();
 
