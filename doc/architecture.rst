@@ -110,8 +110,9 @@ after their address and registered once more before the table checks.
 The BCH unit reads a decoded slot's hard decisions for the syndromes, finds
 the error locator and searches the shortened positions. Its error list is kept
 until the output unit selects the frame, when the hard decisions are read a
-second time and corrected on the way out. A slot is freed after the last write
-response of its record.
+second time and corrected on the way out, through a four-word instance of
+the common FIFO (``mgz_fifo``). A slot is freed after the last write response
+of its record.
 
 Cell input
 ----------
@@ -127,7 +128,9 @@ The satellite lane goes first at the demapper port, but a beat once offered
 stays until it is taken. A header is offered only once its first two table
 words stand behind it in the stage's queue, wait in the read-ahead buffer
 or land there in that cycle, so that they can follow it without a gap, and
-the port then sends the three back to back. The bit deinterleaver holds a header while the
+the port then sends the three back to back. The length of this run is one
+constant, ``HEADER_RUN`` of ``mgz_cellin_pkg``, which the output stage and the
+port's run counter both use. The bit deinterleaver holds a header while the
 column-row frame before it on the same lane leaves the column delay line,
 and meanwhile takes one more beat and refuses the next. Those two beats are
 therefore table words of the same frame and never a cell of the other lane.

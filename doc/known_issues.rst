@@ -154,11 +154,6 @@ These do not fail a test today.
   cell input's header run and the 64-entry chunk queue) or from the common
   FIFO's wrap at its depth. The rows of the table follow their lines where
   these changes moved them.
-- The pool's order checker keeps pair matrices, so a frame that waits for
-  any time keeps its place (:doc:`verification`). A wait long enough to wrap
-  the old numbering, with many frames admitted and aborted meanwhile, was
-  run only on a scratch bench of the checker alone, and no committed test
-  makes one.
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
@@ -405,6 +400,11 @@ weaknesses of what the runs prove are these.
 - The layout's constraints count port delays from the clock pin of one of
   the block's registers, so they assume that the neighbouring units' clock
   arrives with that register's latency. Skew between units is not modelled.
+- The BCH decoder's output queue became an instance of the common FIFO after
+  the layout runs. ``make synth-bch`` was run on the new RTL and meets the
+  clock (README, Synthesis), but ``make pnr-bch``, ``make pnr-small`` and
+  ``make synth-top`` have not been run since, so their rows are of the
+  earlier output queue, which had 723 fewer flops.
 
 Features not built yet
 ----------------------

@@ -106,7 +106,9 @@ queue (16) are both instances of the common FIFO. The FIFO's bound checker
 asserts in every cycle that the head is the oldest of them, that the count
 equals their number, that no push meets a full FIFO without a pop, and that
 each pointer equals its own count of pushes or pops modulo the depth. The
-36-entry queue thus has its wrap from 35 to 0 checked on every pass.
+36-entry queue thus has its wrap from 35 to 0 checked on every pass. The BCH
+decoder's output queue of four words is a further instance, and the BCH bench
+loads the same checker.
 
 ===================  ======  ==================================================================
 scenario             seeds   case
@@ -574,7 +576,16 @@ units has a waiver.
 
 Once the common FIFO took any depth, the demapper's output queue became an
 instance of it and ``mgz_demap_queue.sv`` was deleted. The line of M50 went
-with that file, so its row left the table.
+with that file, so its row left the table. The BCH decoder's output queue
+later became an instance of the common FIFO as well, and ``mgz_bch_fifo.sv``
+was deleted. The line of M46 went with it, and its row left the table too.
+
+The length of the cell input's header run then became one constant of
+``mgz_cellin_pkg`` (``HEADER_RUN``), which the output stage, the port's run
+counter and the bound checker share. The lines of M56 to M59 moved up by one,
+their rows carry the new line numbers, and no mutated line changed its text.
+``dv/mutants/equiv.sh M58``, whose miter now reads the package too, proved M58
+equivalent again in both tasks.
 
 The rows and columns of class 2 then became two instances of one side module
 (``mgz_demap_rotated_side.sv``), and the constants that both modules share
@@ -593,7 +604,7 @@ demapper            8     7       M52                none    ``sim-inpath``
 cell input          11    8       M07, M19, M58      none    ``sim-cellin``
 register block      5     5       none               none    ``sim-regs``
 pool                5     5       none               none    ``sim-poolout``
-BCH decoder         5     3       M21, M26           none    ``sim-bch``
+BCH decoder         4     2       M21, M26           none    ``sim-bch``
 bit deinterleaver   7     4       M47, M48, M61      none    ``sim-inpath``
 ==================  ====  ======  =================  ======  =================
 
@@ -1083,6 +1094,21 @@ queue for as long as the output ring stays full, and meanwhile the stream's
 satellite frames can be admitted and dropped, each taking a number and
 leaving no entry behind. The order proofs therefore carry no rule on the age
 of a waiting frame.
+
+The pool bench's test ``long_wait`` (``make test-poolout``, both builds)
+makes such a wait. A short satellite frame of the last stream finishes while
+the stream's output ring is full. The stream's quota is one slot, and 42 more
+of its satellite frames are then admitted, while its normal frames and the
+short frames that find its slot full are refused and spend their index. The
+17th and the last of the 42 are good frames, and the other 40 are aborted. No
+record may be written during the wait, and once the ring opens the three
+records must leave in admission order, each compared with the bench's own
+copy. A copy of the checker with admission numbers modulo 32 fails the test
+at ``a_out_order`` in both builds: the first frame is then 43 admissions old
+and the second 26, so the wrapped number puts the second ahead. A copy of the
+pool in which a frame joining a done list that holds one frame takes its
+head fails it at the same assertion. The test runs about 1,900 cycles in
+either build.
 
 The ownership and order proofs stay bounded, because the induction with these
 invariants did not finish. Earlier attempts without them, ``abc pdr`` and

@@ -198,7 +198,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
 | sequencer | 11,482 | 2,329 | 1,790 | +31 | +46 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
-| BCH decoder | 179,166 | 9,821 | 24,516 | +97 | +239 | `make synth-bch` |
+| BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
 | whole large build | 1,099,248 | 178,342 | 587,672 (433,028) | +4 | -187 | `make synth-top` |
 | whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
@@ -209,9 +209,12 @@ settings as `make synth-<unit>`) on the final RTL, the bit deinterleaver's
 from `make synth-bitdi` on the same RTL, the whole
 large build's from `make synth-top` and the whole small build's from the
 synthesis step of `make pnr-small`. The register block's row comes from `make
-synth-regs` on the RTL of release 1.1, which has not changed since, and the
-LDPC core's, the BCH decoder's and the output unit's rows from the run of
-`make synth` of release 1.0, whose RTL for them is unchanged. Every run uses
+synth-regs` on the RTL of release 1.1, which has not changed since, the BCH
+decoder's from `make synth-bch` on the final RTL, and the LDPC core's and the
+output unit's rows from the run of `make synth` of release 1.0, whose RTL for
+them is unchanged. The BCH decoder's output queue became an instance of the
+common FIFO after the whole builds were synthesized and laid out, which added
+723 flops (179,166 cells and 9,821 flops before). Every run uses
 the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
 clock at the registers. Every unit meets the clock alone, with ideal clocks
 too. The rotated class doubles the demapper (107,020 cells and 20,871 flops
@@ -247,10 +250,13 @@ alone on six cores and then the units three at a time, three threads each.
 Slacks are the worst over each corner's paths, in ps. The rows of the
 sequencer, cell input, register block, demapper, pool, bit deinterleaver and
 whole small build come from runs of their own make targets on the final RTL
-(two to five threads each, side by side with other work). The rows of the
-output unit, the BCH decoder and the LDPC core come from the one run of `make
-pnr` of release 1.0, which passed in 103 minutes on six cores of an 8-core
-machine and left 3.4 GB in `build/pnr`, and whose RTL for them is unchanged.
+(two to five threads each, side by side with other work), apart from the BCH
+decoder's output queue, which became an instance of the common FIFO after the
+whole small build was laid out. The rows of the output unit, the BCH decoder
+and the LDPC core come from the one run of `make pnr` of release 1.0, which
+passed in 103 minutes on six cores of an 8-core machine and left 3.4 GB in
+`build/pnr`. The RTL of the output unit and the LDPC core is unchanged since,
+and the BCH decoder's layout has not been run with its new output queue.
 Each row's make
 target runs that layout alone. "x as
 any value" marks a check in which a value that the RTL leaves open (x) could
