@@ -584,8 +584,10 @@ The length of the cell input's header run then became one constant of
 ``mgz_cellin_pkg`` (``HEADER_RUN``), which the output stage, the port's run
 counter and the bound checker share. The lines of M56 to M59 moved up by one,
 their rows carry the new line numbers, and no mutated line changed its text.
-``dv/mutants/equiv.sh M58``, whose miter now reads the package too, proved M58
-equivalent again in both tasks.
+``make mutants MUTANT_UNITS=cellin MUTANT_JOBS=2`` on that RTL killed all
+eight cell-input rows that it runs, in 77 seconds of wall time, and left M07,
+M19 and M58 to their proofs. ``dv/mutants/equiv.sh M58``, whose miter now
+reads the package too, proved M58 equivalent again in both tasks.
 
 The rows and columns of class 2 then became two instances of one side module
 (``mgz_demap_rotated_side.sv``), and the constants that both modules share
