@@ -759,8 +759,32 @@ endtask
 // short frames fill quarters of a normal slot while its other quarters are
 // being decoded, whose first touches hold the pool against their chunks
 task automatic test_input_rate_onepass();
+  string names[$];
+  int unsigned memory_capped = 0;
+  int unsigned memory_bypassed = 0;
+
+  // the small build has one stream of each source, so its memory stream
+  // takes CAP 1 in one case and bypass in the other
+  if (STREAMS >= 8) begin
+    names.push_back("top_input_onepass_large");
+  end else begin
+    names.push_back("top_input_onepass_small");
+    names.push_back("top_input_onepass_bypass_small");
+  end
+  foreach (names[c]) begin
+    int unsigned capped;
+    int unsigned bypassed;
+    run_input_onepass_case(names[c], capped, bypassed);
+    memory_capped += capped;
+    memory_bypassed += bypassed;
+  end
+  tb_check(memory_capped != 0, "the test needs memory frames capped at one iteration");
+  tb_check(memory_bypassed != 0, "the test needs memory frames in bypass");
+endtask
+
+task automatic run_input_onepass_case(input string name, output int unsigned memory_capped,
+                                      output int unsigned memory_bypassed);
   bit ok;
-  string name = STREAMS >= 8 ? "top_input_onepass_large" : "top_input_onepass_small";
   int unsigned capped[2];
   int unsigned bypassed[2];
   int unsigned beside = 0;
@@ -775,7 +799,7 @@ task automatic test_input_rate_onepass();
   run_input_short_case(name, 1_000_000, ok);
   if (!ok) tb_info("the case did not complete; the figures below cover the frames seen");
 
-  // the case must hold one-pass frames only, of both kinds
+  // the case must hold one-pass frames only
   for (int lane = 0; lane < 2; lane++) begin
     capped[lane]   = 0;
     bypassed[lane] = 0;
@@ -789,8 +813,10 @@ task automatic test_input_rate_onepass();
       tb_error($sformatf(
                "frame %0d: the model runs it %0d iterations, not one pass", n, status1[7:0]));
   end
-  tb_check(capped[0] != 0, "the case needs memory frames capped at one iteration");
+  tb_check(capped[0] + capped[1] != 0, "the case needs frames capped at one iteration");
   tb_check(bypassed[0] + bypassed[1] != 0, "the case needs bypass frames");
+  memory_capped   = capped[0];
+  memory_bypassed = bypassed[0];
   $display(
       "INPUT RATE ONEPASS case %s: memory lane %0d capped and %0d bypass frames, satellite lane %0d capped and %0d bypass frames",
       name, capped[0], bypassed[0], capped[1], bypassed[1]);

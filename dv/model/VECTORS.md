@@ -66,7 +66,9 @@ iterations in the model, with no BCH correction.
 `top_input_onepass_<build>` hold short 4096-QAM frames in DVB-T2 style of
 the team's rates 1/2, 3/5, 2/3, 3/4, 5/6 and 8/9, each of which takes one
 pass. The small case has 14 memory frames on stream 0 (CAP = BUDGET = 1) and
-14 satellite frames on stream 1 (`bypass`). The large case has 6 frames on
+14 satellite frames on stream 1 (`bypass`). `top_input_onepass_bypass_small`
+has the same frame list with the settings swapped, `bypass` on stream 0 and
+CAP = BUDGET = 1 on stream 1, and seed 86. The large case has 6 frames on
 each stream, memory on streams 0 to 3 and satellite on 4 to 7, with CAP =
 BUDGET = 1 on streams 0, 1, 4 and 5 and `bypass` on 2, 3, 6 and 7. The
 memory frames are at an Es/N0 of 30 to 40 dB and the satellite frames at
