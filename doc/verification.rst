@@ -180,8 +180,9 @@ either input. ``input_rate_onepass`` prints the same figures
 (``INPUT RATE ONEPASS``) and passes in both builds, with no cell refused at
 either input. In ``make test-top-input_rate_onepass TB_CONFIG=large`` 21 of
 its 24 memory frames were filled while another quarter of their normal slot
-was being decoded, with 659 cycles of chunk backpressure from the pool, and
-with ``TB_CONFIG=small`` 13 of 14 with 36 cycles.
+was being decoded, with 659 cycles of chunk backpressure from the pool. With
+``TB_CONFIG=small`` 13 of 14 were, in each of its two cases, with 36 cycles
+when the memory stream is capped and 45 when it is in bypass.
 
 The bound checkers assert the rules that these tests rest on in every
 simulation: the two beats after a header at the cell input's port are its
