@@ -341,6 +341,16 @@ of its own, decoded from the beat's lane in the stage before. The enable
 reaches every bit of the staging and completed words, and a valid bit shared
 by both lanes, with a lane compare behind it, was too slow at that fan-out.
 
+The placement of a beat in the words is worked out a stage ahead of the
+writer: the word index and offset of its first group, how many of its LLRs
+the lane still takes, whether the lane ends, and the offset at which the
+filled part ends. In sequential mode the plan stage computes it from the
+lane's position and registers it with the beat, and a column-row stream
+computes it as its write is registered. Only the shift of the beat's LLRs
+into place is then left between those registers and the staging and
+completed words. The parity group count that both use is the one computed
+from the header, so no subtract sits ahead of them either.
+
 Each stream has two banks, and word ``k`` of lane ``n`` lies in bank
 ``(n + k) mod 2`` at address ``s * 144 + (n mod 24) * 6 + floor(k / 2)`` for
 band slot ``s``. Two words that complete together are consecutive words of

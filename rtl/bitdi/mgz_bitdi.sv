@@ -83,9 +83,8 @@ module mgz_bitdi
     logic [CHUNK_W-1:0] nat_chunk;
     logic par_write;
     logic par_first;
-    logic [BPC_W-1:0] par_count;
+    row_place_t par_place;
     logic [WAYS*LLR_W-1:0] par_llrs;
-    logic [TILE_INDEX_W-1:0] par_group;
     logic [LANE_INDEX_W-1:0] par_lane;
     logic [BAND_W-1:0] par_band;
     logic [BAND_W-1:0] par_band_last;
@@ -456,9 +455,8 @@ module mgz_bitdi
     plan_next.nat_chunk = lane_pos_s0.nat_chunk;
     plan_next.par_write = strided_s0;
     plan_next.par_first = lane_pos_s0.position == info_bits_s0;
-    plan_next.par_count = bits_s0;
+    plan_next.par_place = row_place(parity_groups_s0, GROUP_W'(lane_pos_s0.par_group), bits_s0);
     plan_next.par_llrs = in_beat_s0.payload[WAYS*LLR_W-1:0];
-    plan_next.par_group = lane_pos_s0.par_group;
     plan_next.par_lane = lane_pos_s0.par_lane;
     plan_next.par_band = lane_pos_s0.par_band;
     plan_next.par_band_last = par_band_last_s0;
@@ -547,8 +545,8 @@ module mgz_bitdi
     logic [POS_W-1:0] second_start;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign parity_groups = (cfg_q[l].is_short ? GROUP_W'(GROUPS_SHORT) : GROUP_W'(GROUPS_NORMAL))
-        - cfg_q[l].k_groups;
+    // the header's own count, so no subtract is left ahead of the parity writers
+    assign parity_groups = cfg_q[l].parity_groups;
 
     mgz_bitdi_colrow #(
         .STREAM_GROUPS(STRIDED_GROUPS)
@@ -602,9 +600,8 @@ module mgz_bitdi
         .parity_groups(parity_groups),
         .seq_write    (plan_parity_s1[l]),
         .seq_first    (plan_s1.par_first),
-        .seq_count    (plan_s1.par_count),
+        .seq_place    (plan_s1.par_place),
         .seq_llrs     (plan_s1.par_llrs),
-        .seq_group    (GROUP_W'(plan_s1.par_group)),
         .seq_lane     (plan_s1.par_lane),
         .seq_band     (plan_s1.par_band),
         .second_stream(second_stream),

@@ -4,8 +4,7 @@ module mgz_bitdi_parity
     parameter  int unsigned WAYS           = 12,
     parameter  int unsigned STREAM_GROUPS  = 72,
     localparam int unsigned STREAM_GROUP_W = $clog2(STREAM_GROUPS),
-    localparam int unsigned LANE_INDEX_W   = $clog2(CHUNK_LANES),
-    localparam int unsigned COUNT_W        = $clog2(WAYS + 1)
+    localparam int unsigned LANE_INDEX_W   = $clog2(CHUNK_LANES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,9 +16,8 @@ module mgz_bitdi_parity
     input logic [GROUP_W-1:0] parity_groups,
     input logic seq_write,
     input logic seq_first,
-    input logic [COUNT_W-1:0] seq_count,
+    input mgz_bitdi_pkg::row_place_t seq_place,
     input logic [WAYS*LLR_W-1:0] seq_llrs,
-    input logic [GROUP_W-1:0] seq_group,
     input logic [LANE_INDEX_W-1:0] seq_lane,
     input logic [CHUNK_W-1:0] seq_band,
     input logic second_stream,
@@ -288,12 +286,13 @@ module mgz_bitdi_parity
   logic [STREAMS-1:0] store_idle;
 
   // column-row stream writes are registered on their way to the row stores,
-  // which keeps the column unit's update logic off the word assembly; the
-  // close's flush follows them by the same cycle
+  // with their placement in the words, which keeps the column unit's update
+  // logic off the word assembly; the close's flush follows them by the same
+  // cycle
   typedef struct packed {
     logic valid;
     logic [LLR_W-1:0] llr;
-    logic [GROUP_W-1:0] group;
+    mgz_bitdi_pkg::row_place_t place;
     logic [LANE_INDEX_W-1:0] lane;
     logic [CHUNK_W-1:0] band;
     logic held;
@@ -311,11 +310,13 @@ module mgz_bitdi_parity
       flush_q <= frame_closed && frame_q.shared && !frame_drop;
       for (int s = 0; s < STREAMS; s++) begin
         stream_write_q[s].valid <= stream_fire[s] && !frame_start && !frame_drop;
-        stream_write_q[s].llr   <= stream_llr[LLR_W*s+:LLR_W];
-        stream_write_q[s].group <= GROUP_W'(current[s].group);
-        stream_write_q[s].lane  <= current[s].lane;
-        stream_write_q[s].band  <= current[s].band;
-        stream_write_q[s].held  <= to_held[s];
+        stream_write_q[s].llr <= stream_llr[LLR_W*s+:LLR_W];
+        stream_write_q[s].place <= mgz_bitdi_pkg::row_place(
+            parity_groups, GROUP_W'(current[s].group), BPC_W'(1)
+        );
+        stream_write_q[s].lane <= current[s].lane;
+        stream_write_q[s].band <= current[s].band;
+        stream_write_q[s].held <= to_held[s];
       end
     end
   end
@@ -328,51 +329,47 @@ module mgz_bitdi_parity
   mgz_bitdi_rows #(
       .WAYS(WAYS)
   ) u_first (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (frame_start || frame_drop),
-      .parity_groups(parity_groups),
-      .in_valid     (seq_write || stream_write_q[0].valid),
-      .in_count     (seq_write ? seq_count : COUNT_W'(1)),
-      .in_llrs      (first_llrs),
-      .in_group     (seq_write ? seq_group : stream_write_q[0].group),
-      .in_lane      (seq_write ? seq_lane : stream_write_q[0].lane),
-      .in_band      (seq_write ? seq_band : stream_write_q[0].band),
-      .in_held      (!seq_write && stream_write_q[0].held),
-      .flush        (flush_q),
-      .drop         (frame_drop),
-      .behind       (behind_q),
-      .wait_full    (wait_full[0]),
-      .idle         (rows_idle[0]),
-      .written      (rows_written[0]),
-      .rd_en        (read_enable[0]),
-      .rd_addr      (read_addr),
-      .rd_data      (read_data[0])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (frame_start || frame_drop),
+      .in_valid (seq_write || stream_write_q[0].valid),
+      .in_place (seq_write ? seq_place : stream_write_q[0].place),
+      .in_llrs  (first_llrs),
+      .in_lane  (seq_write ? seq_lane : stream_write_q[0].lane),
+      .in_band  (seq_write ? seq_band : stream_write_q[0].band),
+      .in_held  (!seq_write && stream_write_q[0].held),
+      .flush    (flush_q),
+      .drop     (frame_drop),
+      .behind   (behind_q),
+      .wait_full(wait_full[0]),
+      .idle     (rows_idle[0]),
+      .written  (rows_written[0]),
+      .rd_en    (read_enable[0]),
+      .rd_addr  (read_addr),
+      .rd_data  (read_data[0])
   );
 
   mgz_bitdi_rows #(
       .WAYS(1)
   ) u_second (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (frame_start || frame_drop),
-      .parity_groups(parity_groups),
-      .in_valid     (stream_write_q[1].valid),
-      .in_count     (1'b1),
-      .in_llrs      (stream_write_q[1].llr),
-      .in_group     (stream_write_q[1].group),
-      .in_lane      (stream_write_q[1].lane),
-      .in_band      (stream_write_q[1].band),
-      .in_held      (stream_write_q[1].held),
-      .flush        (1'b0),
-      .drop         (frame_drop),
-      .behind       (behind_q),
-      .wait_full    (wait_full[1]),
-      .idle         (rows_idle[1]),
-      .written      (rows_written[1]),
-      .rd_en        (read_enable[1]),
-      .rd_addr      (read_addr),
-      .rd_data      (read_data[1])
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (frame_start || frame_drop),
+      .in_valid (stream_write_q[1].valid),
+      .in_place (stream_write_q[1].place),
+      .in_llrs  (stream_write_q[1].llr),
+      .in_lane  (stream_write_q[1].lane),
+      .in_band  (stream_write_q[1].band),
+      .in_held  (stream_write_q[1].held),
+      .flush    (1'b0),
+      .drop     (frame_drop),
+      .behind   (behind_q),
+      .wait_full(wait_full[1]),
+      .idle     (rows_idle[1]),
+      .written  (rows_written[1]),
+      .rd_en    (read_enable[1]),
+      .rd_addr  (read_addr),
+      .rd_data  (read_data[1])
   );
 
   // the held band is read once the frame is closed and its last word has landed

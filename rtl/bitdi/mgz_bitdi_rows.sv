@@ -1,5 +1,6 @@
 module mgz_bitdi_rows
   import mgz_pkg::*;
+  import mgz_bitdi_pkg::*;
 #(
     parameter  int unsigned WAYS         = 12,
     localparam int unsigned WORD_LLRS    = 12,
@@ -7,7 +8,6 @@ module mgz_bitdi_rows
     localparam int unsigned DEPTH        = 288,
     localparam int unsigned ADDR_W       = $clog2(DEPTH),
     localparam int unsigned LANE_INDEX_W = $clog2(CHUNK_LANES),
-    localparam int unsigned COUNT_W      = $clog2(WAYS + 1),
     localparam int unsigned POSITION_W   = 13,
     localparam int unsigned WAIT_DEPTH   = 16,
     localparam int unsigned WAIT_LIMIT   = 12
@@ -15,11 +15,9 @@ module mgz_bitdi_rows
     input logic clk,
     input logic rst_n,
     input logic clear,
-    input logic [GROUP_W-1:0] parity_groups,
     input logic in_valid,
-    input logic [COUNT_W-1:0] in_count,
+    input row_place_t in_place,
     input logic [WAYS*LLR_W-1:0] in_llrs,
-    input logic [GROUP_W-1:0] in_group,
     input logic [LANE_INDEX_W-1:0] in_lane,
     input logic [CHUNK_W-1:0] in_band,
     input logic in_held,
@@ -36,19 +34,6 @@ module mgz_bitdi_rows
 
   localparam int unsigned SLOT_WORDS = CHUNK_LANES * 6;
   localparam int unsigned WINDOW = 2 * WORD_LLRS;
-
-  // word index and offset of every group, built at elaboration
-  typedef logic [7:0] split_table_t[256];
-
-  function automatic split_table_t split_table();
-    split_table_t table_out;
-    for (int value = 0; value < 256; value++) begin
-      table_out[value] = {4'(value / WORD_LLRS), 4'(value % WORD_LLRS)};
-    end
-    return table_out;
-  endfunction
-
-  localparam split_table_t SPLIT = split_table();
 
   // word being filled, with the place it goes to
   typedef struct packed {
@@ -83,33 +68,30 @@ module mgz_bitdi_rows
   write_t write_q[2];
   logic [WORD_W-1:0] write_data_q[2];
 
-  // beat placement
+  // beat placement, worked out a stage earlier by the writer, so that only
+  // the llr shift remains ahead of the staging and completed words
   logic [3:0] offset;
   logic [3:0] word;
-  logic [GROUP_W-1:0] remaining;
   logic lane_end;
-  logic [COUNT_W-1:0] part_a;
+  logic [BPC_W-1:0] part_a;
   logic [4:0] fill_end;
   logic complete_first;
   logic complete_second;
   logic [WINDOW*LLR_W-1:0] window;
   logic [WORD_W-1:0] part_b;
 
-  assign offset = SPLIT[in_group][3:0];
-  assign word = SPLIT[in_group][7:4];
-  assign remaining = parity_groups - in_group;
-  assign lane_end = GROUP_W'(in_count) >= remaining;
-  assign part_a = lane_end ? COUNT_W'(remaining) : in_count;
-  assign fill_end = 5'(offset) + 5'(part_a);
+  assign offset = in_place.offset;
+  assign word = in_place.word;
+  assign lane_end = in_place.lane_end;
+  assign part_a = in_place.take;
+  assign fill_end = in_place.fill_end;
   assign complete_first = fill_end >= 5'(WORD_LLRS) || lane_end;
   assign complete_second = lane_end && fill_end > 5'(WORD_LLRS);
 
   always_comb begin
     for (int e = 0; e < WINDOW; e++) begin
-      logic [5:0] source;
-      source = 6'(e) - 6'(offset);
-      if (5'(e) >= 5'(offset) && source < 6'(part_a)) begin
-        window[LLR_W*e+:LLR_W] = llr_at(in_llrs, source);
+      if (5'(e) >= 5'(offset) && 5'(e) < fill_end) begin
+        window[LLR_W*e+:LLR_W] = llr_at(in_llrs, 6'(e) - 6'(offset));
       end else if (e < WORD_LLRS) begin
         window[LLR_W*e+:LLR_W] = stage_data_q[LLR_W*e+:LLR_W];
       end else begin
@@ -159,7 +141,7 @@ module mgz_bitdi_rows
           write_q[1].held  <= in_held;
         end
         if (lane_end) begin
-          stage_q.valid <= in_count != part_a;
+          stage_q.valid <= in_place.spill;
           stage_q.word  <= '0;
           stage_q.held  <= in_held;
           if (in_lane == LANE_INDEX_W'(CHUNK_LANES - 1)) begin
