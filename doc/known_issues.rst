@@ -290,7 +290,7 @@ Missed targets
 --------------
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 54,925 flops (``make synth-bitdi``), against a target of
+  design and holds 52,265 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 
@@ -333,17 +333,35 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 187 ps (large, ``make synth-top``) and 171 ps (small,
-  the synthesis step of ``make pnr-small``). Both miss on the bit
-  deinterleaver's paths from its configuration and plan registers
-  (``cfg_q``, ``plan_parity_s1``) into the parity row store's staging words
-  (``write_q``, ``stage_data_q``), a subtract, an add and a shift behind
-  plan bits that fan out to both lanes' writers. The bit deinterleaver alone
-  keeps 121 ps with ideal clocks (``make synth-bitdi``). The whole-build
+  builds still miss, by 162 ps (large, ``make synth-top``) and 23 ps (small,
+  ``make synth-top-small``). The large build misses on the output unit's
+  round-robin stream pick (``last_stream_q``), which selects the pool's
+  done-list head and its frame record (``sub_frame_q``) on its way back into
+  the output unit's ``record_q``. Each unit's own run times that loop only
+  against port delays. The loop already missed before the bit
+  deinterleaver's parity placement moved a stage ahead, by 104 ps in the
+  large build's netlist of that RTL (``make synth-top-paths`` with
+  ``PATH_UNITS=u_out``), behind the bit deinterleaver's 187 ps. The small
+  build misses in the demapper (``csi_s1`` into ``weight_q``), which keeps
+  119 ps alone. The whole-build
   figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
   and -102 ps, the small build then on the satellite FIFO's loss counters),
   so margins of this size are not firm. At the estimate the whole builds
-  keep only 4 ps and 2 ps.
+  keep only 10 ps and 7 ps.
+- Clock, bit deinterleaver: both whole builds used to miss first on its
+  paths from the configuration and plan registers into the parity row
+  store's staging words (by 187 ps and 171 ps). The placement of a parity
+  beat is now registered a stage ahead, and neither build's worst path is
+  there any more. The netlists timed again outside synthesis
+  (``make synth-top-paths`` and ``make synth-top-small-paths`` with
+  ``PATH_UNITS=u_bitdi``) give the unit's worst path from the reorder bit of
+  ``cfg_q`` through the column-row unit's stall into the enables of its end
+  slots (``end_slot_q``), at +45 ps in the large build and -87 ps in the
+  small one. That timing leaves out the buffer trees that synthesis
+  assumes on wide fan-outs, and the synthesis run's own report of the small
+  build has no path below -23 ps. Whether that path missed before the
+  change was not measured, because the staging paths hid it. The unit
+  alone keeps 112 ps with ideal clocks (``make synth-bitdi``).
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

@@ -154,10 +154,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +4 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +2 ps | `make pnr-small` (its synthesis step) |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -187 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -171 ps (bit deinterleaver parity staging) | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +10 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +7 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -162 ps (output unit's stream pick through the pool's head record, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -23 ps (demapper's weight register) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 98.9% branches; every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 84.6 minutes, passed, with layout runs on the other six cores for its first 45 minutes (missed, see the known issues) | `.ci/run` |
 
@@ -194,21 +194,22 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
 | cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
 | demapper | 222,206 | 39,409 | 31,241 | +101 | +119 | `make synth-demap` |
-| bit deinterleaver | 217,830 | 52,160 | 51,762 (20,410) | +13 | +121 | `make synth-bitdi` |
+| bit deinterleaver | 217,969 | 52,265 | 51,716 (20,410) | +22 | +112 | `make synth-bitdi` |
 | pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
 | sequencer | 11,482 | 2,329 | 1,790 | +31 | +46 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 179,166 | 9,821 | 24,516 | +97 | +239 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
-| whole large build | 1,099,248 | 178,342 | 587,672 (433,028) | +4 | -187 | `make synth-top` |
-| whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
+| whole large build | 1,102,159 | 178,445 | 587,774 (433,028) | +10 | -162 | `make synth-top` |
+| whole small build | 773,450 | 142,644 | 425,132 (314,403) | +7 | -23 | `make synth-top-small` |
 
 The rows of the cell input, demapper, pool and sequencer come from the
 synthesis steps of their layout runs (`make pnr-<unit>`, the same script and
-settings as `make synth-<unit>`) on the final RTL, the bit deinterleaver's
-from `make synth-bitdi` on the same RTL, the whole
-large build's from `make synth-top` and the whole small build's from the
-synthesis step of `make pnr-small`. The register block's row comes from `make
+settings as `make synth-<unit>`) on the final RTL, and the bit
+deinterleaver's, the whole large build's and the whole small build's from
+`make synth-bitdi`, `make synth-top` and `make synth-top-small` on the RTL in
+which the bit deinterleaver places its parity beats a stage ahead of the row
+store. The register block's row comes from `make
 synth-regs` on the RTL of release 1.1, which has not changed since, and the
 LDPC core's, the BCH decoder's and the output unit's rows from the run of
 `make synth` of release 1.0, whose RTL for them is unchanged. Every run uses
@@ -216,10 +217,13 @@ the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
 clock at the registers. Every unit meets the clock alone, with ideal clocks
 too. The rotated class doubles the demapper (107,020 cells and 20,871 flops
 before it). The 64-entry chunk queue moved the bit deinterleaver's chunk
-queue from flops into three register-file macros. With ideal clocks both whole
-builds miss on the bit deinterleaver's path from its configuration and plan
-registers into the parity row store's staging word.
-The ideal-clock misses are listed in `doc/known_issues.rst`.
+queue from flops into three register-file macros. With ideal clocks the whole
+large build misses on the output unit's stream pick, which reaches back
+through the pool's done-list head, and the whole small build in the
+demapper. Neither build's worst path is on the bit deinterleaver's parity
+staging any more, but its column-row stall path misses in the small build's
+netlist when timed without the fan-out trees that synthesis assumes. The
+ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
 
@@ -247,7 +251,10 @@ alone on six cores and then the units three at a time, three threads each.
 Slacks are the worst over each corner's paths, in ps. The rows of the
 sequencer, cell input, register block, demapper, pool, bit deinterleaver and
 whole small build come from runs of their own make targets on the final RTL
-(two to five threads each, side by side with other work). The rows of the
+(two to five threads each, side by side with other work), except that the
+bit deinterleaver's and the whole small build's predate the move of the bit
+deinterleaver's parity placement a stage ahead of the row store, and have
+not been run again on it. The rows of the
 output unit, the BCH decoder and the LDPC core come from the one run of `make
 pnr` of release 1.0, which passed in 103 minutes on six cores of an 8-core
 machine and left 3.4 GB in `build/pnr`, and whose RTL for them is unchanged.
