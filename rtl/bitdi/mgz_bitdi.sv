@@ -98,6 +98,7 @@ module mgz_bitdi
   logic [LANES_IN-1:0] parity_reading;
   logic [BAND_W-1:0] parity_band[LANES_IN];
   logic [LANES_IN-1:0] parity_busy;
+  logic [LANES_IN-1:0] parity_behind;
   logic [LANES_IN-1:0] parity_valid;
   mgz_chunk_t [LANES_IN-1:0] parity_chunk;
   logic [LANES_IN-1:0] parity_grant;
@@ -619,6 +620,7 @@ module mgz_bitdi
         .seq_reading  (parity_reading[l]),
         .seq_read_band(parity_band[l]),
         .draining     (parity_busy[l]),
+        .drain_behind (parity_behind[l]),
         .chunk_valid  (parity_valid[l]),
         .chunk        (parity_chunk[l]),
         .chunk_grant  (parity_grant[l])
@@ -668,6 +670,7 @@ module mgz_bitdi
       .nat_pending     (nat_pending),
       .colrow_holds    (colrow_holds),
       .parity_busy     (parity_busy),
+      .parity_behind   (parity_behind),
       .plan_busy       (plan_busy),
       .nat_push        (push_nat_s2),
       .nat_chunk       (push_nat_chunk_s2),

@@ -34,6 +34,7 @@ module mgz_bitdi_parity
     output logic seq_reading,
     output logic [CHUNK_W-1:0] seq_read_band,
     output logic draining,
+    output logic drain_behind,
     output logic chunk_valid,
     output mgz_chunk_t chunk,
     input logic chunk_grant
@@ -638,6 +639,7 @@ module mgz_bitdi_parity
   logic busy;
 
   assign draining = closed_q;
+  assign drain_behind = behind_q;
   assign busy = source_q[0].active || source_q[1].active || source_q[HELD].active
       || held_pending_q || fill_busy_q || capture_q || capture_last_q || half_full_q != '0
       || store_idle != '1;

@@ -16,6 +16,7 @@ module mgz_bitdi_queue
     input logic [LANES_IN-1:0] nat_pending,
     input logic [LANES_IN-1:0] colrow_holds,
     input logic [LANES_IN-1:0] parity_busy,
+    input logic [LANES_IN-1:0] parity_behind,
     input logic [LANES_IN-1:0] plan_busy,
     input logic nat_push,
     input mgz_chunk_t nat_chunk,
@@ -108,6 +109,13 @@ module mgz_bitdi_queue
     end
   end
 
+  // A drain with the lane's next frame already behind it goes first, because
+  // that frame's parity waits for the drain. Otherwise the lanes alternate.
+  logic parity_lane0_first;
+
+  assign parity_lane0_first = (parity_behind[0] != parity_behind[1]) ? parity_behind[0]
+      : !parity_priority_q;
+
   always_comb begin
     close_grant = '0;
     parity_grant = '0;
@@ -125,7 +133,7 @@ module mgz_bitdi_queue
         colrow_grant[0] = 1'b1;
       end else if (colrow_valid[1]) begin
         colrow_grant[1] = 1'b1;
-      end else if (parity_valid[0] && (!parity_valid[1] || !parity_priority_q)) begin
+      end else if (parity_valid[0] && (!parity_valid[1] || parity_lane0_first)) begin
         parity_grant[0] = 1'b1;
       end else if (parity_valid[1]) begin
         parity_grant[1] = 1'b1;

@@ -720,6 +720,22 @@ def scenario(name, rng):
         f.append(Frame(rng, 1, 2, "qam4096", 0, 150, False, mode=1, columns=24,
                        twists=rng.integers(0, 2700, 24)))
         f.append(Frame(rng, 0, 3, "qam4096", 0, 167, True))
+    elif name == "parity_drain_lanes":
+        # both lanes close a strided frame with Q = 135 at about the same
+        # time, so both transposers drain a whole band; the memory lane then
+        # sends a short strided frame alone at one cell a cycle, whose first
+        # parity beat comes 335 cycles after the close
+        f.append(Frame(rng, 0, 1, "qam4096", 0, 45, True))
+        f.append(Frame(rng, 1, 2, "qam4096", 0, 45, True))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 9, True))
+    elif name == "abort_behind_drain":
+        # a frame aborted after its tables closes while the frame before it on
+        # the memory lane still drains a band of Q = 135, and only cells of
+        # the satellite lane follow it
+        f.append(Frame(rng, 0, 1, "qam4096", 0, 45, True))
+        f.append(Frame(rng, 0, 2, "qam4096", 1, 9, True, abort_at=0))
+        f.append(Frame(rng, 1, 4, "qam4096", 0, 90, False))
+        f.append(Frame(rng, 1, 5, "qam4096", 0, 90, False))
     elif name == "reset_idle":
         f.append(Frame(rng, 1, 1, "16apsk", 1, 30, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
     elif name == "reset_mid":
