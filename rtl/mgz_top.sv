@@ -124,6 +124,7 @@ module mgz_top
   logic bitdi_pool_valid;
   mgz_chunk_t bitdi_pool_chunk;
   logic pool_bitdi_ready;
+  logic bitdi_seq_ft_hold;
   mgz_err_t bitdi_regs_err;
 
   logic pool_seq_valid;
@@ -363,6 +364,7 @@ module mgz_top
       .bitdi_pool_valid (bitdi_pool_valid),
       .bitdi_pool_chunk (bitdi_pool_chunk),
       .pool_bitdi_ready (pool_bitdi_ready),
+      .bitdi_seq_ft_hold(bitdi_seq_ft_hold),
       .bitdi_regs_err   (bitdi_regs_err)
   );
 
@@ -435,6 +437,7 @@ module mgz_top
       .pool_seq_frame        (pool_seq_frame),
       .seq_pool_ready        (seq_pool_ready),
       .pool_seq_slot_free    (pool_seq_slot_free),
+      .bitdi_seq_ft_hold     (bitdi_seq_ft_hold),
       .seq_pool_ft_valid     (seq_pool_ft_valid),
       .seq_pool_ft_read      (seq_pool_ft_read),
       .seq_pool_ft_subslot   (seq_pool_ft_subslot),

@@ -10,6 +10,7 @@ module mgz_bitdi
     output logic bitdi_pool_valid,
     output mgz_chunk_t bitdi_pool_chunk,
     input logic pool_bitdi_ready,
+    output logic bitdi_seq_ft_hold,
     output mgz_err_t bitdi_regs_err
 );
 
@@ -24,6 +25,7 @@ module mgz_bitdi
   localparam int unsigned SLOT_W = $clog2(2 * CHUNK_LANES);
   localparam int unsigned QUEUE_DEPTH = 64;
   localparam int unsigned QUEUE_MARGIN = 4;
+  localparam int unsigned QUEUE_HOLD = 16;
 
   // table set words
   localparam int unsigned TW_MOD = 0;
@@ -103,6 +105,7 @@ module mgz_bitdi
   mgz_chunk_t [LANES_IN-1:0] parity_chunk;
   logic [LANES_IN-1:0] parity_grant;
   logic [LANES_IN-1:0] closer_pending;
+  logic [LANES_IN-1:0] closer_spare;
   logic [SUBSLOT_W-1:0] closer_subslot[LANES_IN];
   logic [LANES_IN-1:0] colrow_holds;
   closer_t close_entry;
@@ -336,7 +339,8 @@ module mgz_bitdi
   // a lane's next frame waits until its column-row cells have left the delay
   // line, so the new tables never meet an old cell, and a column-row close
   // waits until the geometry check has seen every column word
-  assign stall_s0 = !queue_room || hazard_s0 || (closes_s0 && closer_pending[lane_s0])
+  assign stall_s0 = !queue_room || hazard_s0 || (closes_s0 && closer_pending[lane_s0]
+      && !(in_beat_s0.kind == LBEAT_ABORT && closer_spare[lane_s0]))
       || (colrow_stall != '0)
       || (in_beat_s0.kind == LBEAT_HDR && colrow_cells_pending[lane_s0])
       || (closes_s0 && column_row_s0 && colrow_setup_busy[lane_s0]);
@@ -659,7 +663,8 @@ module mgz_bitdi
   // frame closers, queue arbitration and the chunk queue
   mgz_bitdi_queue #(
       .QUEUE_DEPTH (QUEUE_DEPTH),
-      .QUEUE_MARGIN(QUEUE_MARGIN)
+      .QUEUE_MARGIN(QUEUE_MARGIN),
+      .QUEUE_HOLD  (QUEUE_HOLD)
   ) u_out (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -681,9 +686,11 @@ module mgz_bitdi
       .parity_chunk    (parity_chunk),
       .parity_grant    (parity_grant),
       .closer_pending  (closer_pending),
+      .closer_spare    (closer_spare),
       .closer_subslot  (closer_subslot),
       .closed_pulse    (closed_pulse),
       .queue_room      (queue_room),
+      .queue_high      (bitdi_seq_ft_hold),
       .bitdi_pool_valid(bitdi_pool_valid),
       .bitdi_pool_chunk(bitdi_pool_chunk),
       .pool_bitdi_ready(pool_bitdi_ready),

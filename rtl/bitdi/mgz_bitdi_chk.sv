@@ -32,7 +32,10 @@ module mgz_bitdi_chk
     input logic close_valid,
     input mgz_lane_e close_lane,
     input logic [1:0] close_class,
-    input mgz_chunk_e close_kind
+    input mgz_chunk_e close_kind,
+    input logic [1:0] spare_write,
+    input logic [1:0] spare_allowed,
+    input logic [1:0] moved_ok
 );
 
   // per-lane parity write register against the plan it was decoded from
@@ -127,6 +130,13 @@ module mgz_bitdi_chk
     close_valid && close_lane == LANE_SAT && close_class == 2'd2 |-> close_kind != CHUNK_END_OK)
   else $error("satellite frame of a rotated table set closed without an error");
 
+  // only an abort waits in a lane's spare closer, and one at a time
+  assert property (@(posedge clk) disable iff (!rst_n) (spare_write & ~spare_allowed) == '0)
+  else $error("close other than an abort taken into a busy closer");
+
+  assert property (@(posedge clk) disable iff (!rst_n) moved_ok == '1)
+  else $error("moved closer entry that is not an abort or error end");
+
 endmodule
 
 bind mgz_bitdi mgz_bitdi_chk #(
@@ -181,5 +191,21 @@ bind mgz_bitdi mgz_bitdi_chk #(
     .close_valid(advance_s0 && closes_s0),
     .close_lane(lane_s0),
     .close_class(lane_cfg_s0.mod_class),
-    .close_kind(close_entry.kind)
+    .close_kind(close_entry.kind),
+    .spare_write({
+      advance_s0 && closes_s0 && lane_s0 == mgz_pkg::mgz_lane_e'(1) && u_out.closer_q[1].pending
+          && !u_out.close_grant[1],
+      advance_s0 && closes_s0 && lane_s0 == mgz_pkg::mgz_lane_e'(0) && u_out.closer_q[0].pending
+          && !u_out.close_grant[0]
+    }),
+    .spare_allowed({
+      in_beat_s0.kind == mgz_pkg::LBEAT_ABORT && !u_out.spare_q[1].pending,
+      in_beat_s0.kind == mgz_pkg::LBEAT_ABORT && !u_out.spare_q[0].pending
+    }),
+    .moved_ok({
+      !u_out.moved_q[1] || !u_out.closer_q[1].pending
+          || u_out.closer_q[1].kind != mgz_pkg::CHUNK_END_OK,
+      !u_out.moved_q[0] || !u_out.closer_q[0].pending
+          || u_out.closer_q[0].kind != mgz_pkg::CHUNK_END_OK
+    })
 );

@@ -4,6 +4,7 @@ module mgz_bitdi_queue
 #(
     parameter  int unsigned QUEUE_DEPTH   = 16,
     parameter  int unsigned QUEUE_MARGIN  = 4,
+    parameter  int unsigned QUEUE_HOLD    = 8,
     localparam int unsigned LANES_IN      = 2,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -27,9 +28,11 @@ module mgz_bitdi_queue
     input mgz_chunk_t [LANES_IN-1:0] parity_chunk,
     output logic [LANES_IN-1:0] parity_grant,
     output logic [LANES_IN-1:0] closer_pending,
+    output logic [LANES_IN-1:0] closer_spare,
     output logic [SUBSLOT_W-1:0] closer_subslot[LANES_IN],
     output logic [LANES_IN-1:0] closed_pulse,
     output logic queue_room,
+    output logic queue_high,
     output logic bitdi_pool_valid,
     output mgz_chunk_t bitdi_pool_chunk,
     input logic pool_bitdi_ready,
@@ -37,6 +40,8 @@ module mgz_bitdi_queue
 );
 
   closer_t closer_q[LANES_IN];
+  closer_t spare_q[LANES_IN];
+  logic [LANES_IN-1:0] moved_q;
   logic [LANES_IN-1:0] closed_sent_q;
   logic [LANES_IN-1:0] close_grant;
   logic parity_priority_q;
@@ -49,9 +54,19 @@ module mgz_bitdi_queue
 
   assign queue_room = queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_MARGIN);
 
+  // first touches wait while the queue is backed up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_high <= 1'b0;
+    end else begin
+      queue_high <= queue_count >= QUEUE_COUNT_W'(QUEUE_DEPTH - QUEUE_HOLD);
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
       closer_pending[l] = closer_q[l].pending;
+      closer_spare[l]   = !spare_q[l].pending;
       closer_subslot[l] = closer_q[l].subslot;
     end
   end
@@ -60,7 +75,7 @@ module mgz_bitdi_queue
   // cell has left the delay line
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
-      closed_pulse[l] = closer_q[l].pending && !cells_pending[l] && !closed_sent_q[l];
+      closed_pulse[l] = closer_q[l].pending && !cells_pending[l] && !closed_sent_q[l] && !moved_q[l];
     end
   end
 
@@ -78,20 +93,38 @@ module mgz_bitdi_queue
     end
   end
 
-  // frame closers
+  // Frame closers. An abort that finds the lane's closer still waiting for a
+  // drain goes to the spare register instead of holding the input, and moves
+  // up when the closer's marker leaves. The lane's next frame may have
+  // started by then, so a moved abort sends no close pulse and waits only
+  // for its own split chunks; its last natural chunk left two cycles after
+  // the abort beat, no later than the move.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LANES_IN; l++) begin
         closer_q[l] <= '0;
+        spare_q[l]  <= '0;
       end
+      moved_q <= '0;
     end else begin
       for (int l = 0; l < LANES_IN; l++) begin
         if (close_grant[l]) begin
           closer_q[l].pending <= 1'b0;
+          moved_q[l] <= 1'b0;
+          if (spare_q[l].pending) begin
+            closer_q[l] <= spare_q[l];
+            spare_q[l].pending <= 1'b0;
+            moved_q[l] <= 1'b1;
+          end
         end
-      end
-      if (close_valid) begin
-        closer_q[close_lane] <= close_entry;
+        if (close_valid && close_lane == mgz_lane_e'(l)) begin
+          if (closer_q[l].pending && !close_grant[l]) begin
+            spare_q[l] <= close_entry;
+          end else begin
+            closer_q[l] <= close_entry;
+            moved_q[l]  <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -103,9 +136,8 @@ module mgz_bitdi_queue
 
   always_comb begin
     for (int l = 0; l < LANES_IN; l++) begin
-      close_ready[l] = closer_q[l].pending && closed_sent_q[l] && !nat_pending[l]
-          && !colrow_holds[l] && !parity_busy[l]
-          && !plan_busy[l];
+      close_ready[l] = closer_q[l].pending && !colrow_holds[l] && (moved_q[l]
+          || (closed_sent_q[l] && !nat_pending[l] && !parity_busy[l] && !plan_busy[l]));
     end
   end
 

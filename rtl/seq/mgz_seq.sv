@@ -10,6 +10,7 @@ module mgz_seq
     input  mgz_slot_frame_t                   pool_seq_frame,
     output logic                              seq_pool_ready,
     input  logic                              pool_seq_slot_free,
+    input  logic                              bitdi_seq_ft_hold,
     output logic                              seq_pool_ft_valid,
     output logic                              seq_pool_ft_read,
     output logic            [  SUBSLOT_W-1:0] seq_pool_ft_subslot,
@@ -274,8 +275,24 @@ module mgz_seq
       .layers_inflight_q(layers_inflight_q)
   );
 
+  // While the bit deinterleaver's chunk queue is backed up, a first touch,
+  // which holds chunk writes to its slot, waits, so that the queue drains at
+  // one chunk a cycle and never holds the input. Any untouched group in the
+  // window holds the pick, which keeps the scan's choice off this path.
+  logic ft_hold_q;
+  logic window_fresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ft_hold_q <= 1'b0;
+    end else begin
+      ft_hold_q <= bitdi_seq_ft_hold;
+    end
+  end
+
+  assign window_fresh = slot_fresh != '0;
   assign go = front_valid_q && running_q && !hold &&
-      (cont_q || (pick_valid && !select_stop && !stall));
+      (cont_q || (pick_valid && !select_stop && !stall && !(ft_hold_q && window_fresh)));
   assign remove = go && last_quarter;
   assign left_now = cont_q ? run_left_q : run_len[pick[$clog2(WINDOW)-1:0]] - 1'b1;
 

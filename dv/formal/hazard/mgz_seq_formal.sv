@@ -32,6 +32,9 @@ module mgz_seq_formal
 );
 
   logic seq_pool_ready;
+  // the chunk queue's first-touch hold only delays an issue, and the
+  // proofs leave it off
+  logic bitdi_seq_ft_hold;
   logic seq_pool_ft_valid;
   logic seq_pool_ft_read;
   logic [SUBSLOT_W-1:0] seq_pool_ft_subslot;
@@ -50,6 +53,8 @@ module mgz_seq_formal
   logic ldpc_seq_wb_valid;
   mgz_writeback_t ldpc_seq_wb;
 
+  assign bitdi_seq_ft_hold = 1'b0;
+
   mgz_seq #(
       .LANES (LANES),
       .GROUPS(GROUPS_USED)
@@ -60,6 +65,7 @@ module mgz_seq_formal
       .pool_seq_frame        (pool_seq_frame),
       .seq_pool_ready        (seq_pool_ready),
       .pool_seq_slot_free    (pool_seq_slot_free),
+      .bitdi_seq_ft_hold     (bitdi_seq_ft_hold),
       .seq_pool_ft_valid     (seq_pool_ft_valid),
       .seq_pool_ft_read      (seq_pool_ft_read),
       .seq_pool_ft_subslot   (seq_pool_ft_subslot),

@@ -104,9 +104,12 @@ define decoder_total
 	echo "$(1): $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 endef
 
+# the second run raises the chunk queue's first-touch hold in a quarter of
+# the cycles at random
 test-decoder: $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/large/Vtb_decoder
 	$(call decoder_exec,large,vectors,large,)
-	$(call decoder_total,test-decoder,large)
+	$(call decoder_exec,large,vectors,large-hold,+ft_hold=25)
+	$(call decoder_total,test-decoder,large large-hold)
 
 test-decoder-small: $(DECODER_OUT)/vectors/count.txt $(DECODER_OUT)/small/Vtb_decoder
 	$(call decoder_exec,small,vectors,small,)

@@ -78,6 +78,8 @@ module tb_decoder
   mgz_slot_frame_t pool_seq_frame;
   logic seq_pool_ready;
   logic pool_seq_slot_free;
+  logic bitdi_seq_ft_hold;
+  int ft_hold_percent;
   logic seq_pool_ft_valid;
   logic seq_pool_ft_read;
   logic [SUBSLOT_W-1:0] seq_pool_ft_subslot;
@@ -111,6 +113,7 @@ module tb_decoder
       .pool_seq_frame        (pool_seq_frame),
       .seq_pool_ready        (seq_pool_ready),
       .pool_seq_slot_free    (pool_seq_slot_free),
+      .bitdi_seq_ft_hold     (bitdi_seq_ft_hold),
       .seq_pool_ft_valid     (seq_pool_ft_valid),
       .seq_pool_ft_read      (seq_pool_ft_read),
       .seq_pool_ft_subslot   (seq_pool_ft_subslot),
@@ -228,6 +231,11 @@ module tb_decoder
     pool_seq_frame.frame.iter_cap = ITER_W'(field(next_frame, 8));
     pool_seq_frame.frame.iter_budget = ITER_W'(field(next_frame, 9));
     pool_seq_frame.frame.stream = STREAM_W'(field(next_frame, 11));
+  end
+
+  // the bit deinterleaver's first-touch hold, raised at random when asked
+  always_ff @(posedge clk) begin
+    bitdi_seq_ft_hold <= $urandom_range(99) < ft_hold_percent;
   end
 
   assign pool_seq_valid = (next_frame < frames) && (gap == 0) && rst_n;
@@ -643,6 +651,9 @@ module tb_decoder
       issue_limit = -1.0;
     end
     no_gaps = $test$plusargs("no_gaps");
+    if (!$value$plusargs("ft_hold=%d", ft_hold_percent)) begin
+      ft_hold_percent = 0;
+    end
     if (!$value$plusargs("trace_frame=%d", trace_frame)) begin
       trace_frame = -1;
     end

@@ -75,6 +75,10 @@ INPATH_RUNS := \
   colrow_drain_abort:44:+ready=50+expect_stall=96 \
   parity_drain_lanes:64:+no_stall=1 \
   parity_drain_lanes:76:+no_stall=1 \
+  abort_behind_drain:83:+no_stall=1 \
+  abort_behind_drain:85:+no_stall=1 \
+  abort_behind_drain_next:90:+ready=50+hold=3000+gap=10 \
+  abort_behind_drain_next:100:+no_stall=1 \
   rot_short:45:+no_stall=1 \
   rot_short:46:+ready=60+hold=3000+gap=10 \
   rot_normal:47:+no_stall=1 \
@@ -90,7 +94,7 @@ INPATH_RUNS := \
 # runs that fail today and are listed in the known issues; they run in
 # test-inpath only, so that the mutant runs in the simulator never count a
 # failure that is already there as a kill
-INPATH_KNOWN_RUNS := abort_behind_drain:83:+no_stall=1
+INPATH_KNOWN_RUNS :=
 
 .PHONY: test-inpath lint-inpath
 

@@ -736,6 +736,17 @@ def scenario(name, rng):
         f.append(Frame(rng, 0, 2, "qam4096", 1, 9, True, abort_at=0))
         f.append(Frame(rng, 1, 4, "qam4096", 0, 90, False))
         f.append(Frame(rng, 1, 5, "qam4096", 0, 90, False))
+    elif name == "abort_behind_drain_next":
+        # two aborted frames behind a drain, the second while the first waits
+        # in the spare closer, then a frame that starts before their markers
+        # leave
+        f.append(Frame(rng, 0, 1, "qam4096", 0, 45, True))
+        f.append(Frame(rng, 0, 2, "qam4096", 1, 9, True, abort_at=0))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 9, True, abort_at=0, abort_code=ERR_CELL_READ))
+        f.append(Frame(rng, 0, 5, "qam4096", 1, 9, True))
+        f.append(Frame(rng, 1, 4, "qam4096", 0, 90, False))
+        f.append(Frame(rng, 1, 6, "16apsk", 1, 30, True, mode=1, columns=4, abort_at=500))
+        f.append(Frame(rng, 1, 7, "qam64", 1, 30, False))
     elif name == "reset_idle":
         f.append(Frame(rng, 1, 1, "16apsk", 1, 30, True, mode=1, columns=4, demux=[3, 1, 0, 2]))
     elif name == "reset_mid":

@@ -23,6 +23,7 @@ module tb_inpath;
   logic bitdi_pool_valid;
   mgz_chunk_t bitdi_pool_chunk;
   logic pool_bitdi_ready;
+  logic bitdi_seq_ft_hold;
   mgz_err_t bitdi_regs_err;
 
   mgz_demap u_demap (
@@ -45,6 +46,7 @@ module tb_inpath;
       .bitdi_pool_valid (bitdi_pool_valid),
       .bitdi_pool_chunk (bitdi_pool_chunk),
       .pool_bitdi_ready (pool_bitdi_ready),
+      .bitdi_seq_ft_hold(bitdi_seq_ft_hold),
       .bitdi_regs_err   (bitdi_regs_err)
   );
 
