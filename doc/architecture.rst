@@ -307,13 +307,14 @@ splits (column start, twist wrap or column end) is merged in the boundary
 store described below.
 
 The chunk queue holds 64 chunks in a RAM and counts as full at 60, which
-leaves room for the chunks already on their way. Both lanes together bring
-at most 0.75 chunks a cycle (4096-QAM cells at one a cycle on the memory lane
-and one every two cycles on the satellite lane). In the large build the
-first-touch reads of a short frame can hold the pool for a cycle each, back
-to back, so up to 34 chunks can build up while the 45 column groups of a
-short frame are first read, where a queue of 16 entries fills up and stops
-the input.
+leaves room for the chunks already on their way. From 48 chunks on it asks
+the sequencer to hold first touches (`Cells refused inside a frame`_).
+
+The queue takes one chunk a cycle, in this order: a natural chunk, a frame's
+end marker, a split column-row chunk, a parity chunk. A parity drain whose
+lane has already started its next frame goes ahead of the other lane's
+parity, because that frame's parity waits for the drain. Otherwise the two
+lanes' parity chunks alternate.
 
 Parity reordering
 ~~~~~~~~~~~~~~~~~
@@ -405,14 +406,18 @@ than four words (scenario ``colrow_short_behind``). A stream is held while its
 queue holds 12 or more words. The hold is decided a cycle ahead from the queue
 count, and the four spare entries take the LLRs already in flight, so the
 queue never holds more than 15 words. A sequential-mode frame's parity beat is held at the input
-while the previous frame drains. Its first parity LLR follows its header, 64
-table words and at least 1,350 cycles of information bits, so at pool rate this
-does not happen.
+while the previous frame drains, which `Cells refused inside a frame`_
+bounds.
 
-A lane's next close, an abort or error end included, waits until the previous
-frame's end marker has left, and that marker waits for the drain. A frame that
-is aborted behind a draining frame therefore holds back the frame after it
-until the drain ends.
+A lane's next close waits until the previous frame's end marker has left,
+and that marker waits for the drain. An abort beat that finds the lane's
+closer waiting goes to a spare closer of the lane instead and takes its
+place when the waiting marker leaves, so an aborted frame does not hold the
+input. By then the lane's next frame may have started, so the moved entry
+sends no close pulse to the parity unit and waits only for the aborted
+frame's split chunks. The aborted frame's last natural chunk is pushed two
+cycles after its abort beat, and the move comes no earlier. Any other close,
+and an abort that finds the spare closer taken, waits at the input.
 
 In column-row mode at most two columns hold parity, and each of them is a
 stream of one parity index a row. The column that holds position ``K`` uses
@@ -475,6 +480,114 @@ The RAM contents are left as they are: a word is read only after it has been
 written in the same frame. A table set that needs more than the row store
 holds (``Q > 135`` in sequential mode, ``Q > 72`` or more than two parity
 columns in column-row mode) ends with the table error of :doc:`interface`.
+
+Cells refused inside a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The demapper takes a header or table beat only while at most 20 beats are in
+its pipeline and queue, and a cell while fewer than 36 are. With a beat
+arriving every cycle, each cycle in which the bit deinterleaver stalls its
+input leaves one more beat there, so from the last header or table beat
+taken, 15 stall cycles refuse the next cell of either lane. The stall is
+common to both lanes. The limits below are those of the specification: both
+lanes together bring at most one beat a cycle of at most 12 LLRs, so at most
+0.5 chunks a cycle enter from the input, and a strided frame has ``Q <= 135``
+and at least 3,240 information bits (the short rate-1/4 code), which at 12
+bits a cell are 270 beats.
+
+Three stalls inside a frame are left, and each is bounded here.
+
+=========================  ==================================================
+stall                      bound
+=========================  ==================================================
+chunk queue at 60          never, the queue stays at or below 52
+strided parity guard       no cycle within a frame, no hold for one strided
+                           lane behind a drain, the case of both lanes is
+                           open (:doc:`known_issues`)
+close of an aborted frame  none for one abort behind a drain, a second abort
+                           while the first waits is open
+=========================  ==================================================
+
+Chunk queue
+    The pool writes a chunk every cycle except while a first touch reads the
+    slot of the chunk at the queue head, and it loses one more cycle after
+    such a run while it refills its own two-entry register. A short frame
+    reads the pool once for each of its 45 column groups. Without a limit on
+    first touches, the growth of the queue over a window that starts empty
+    is at most the blocked cycles less the cycles in which the pool writes,
+    plus the chunks that the unit held back at the window start. A complete
+    one-pass short frame of ``E`` circulants, issued one a cycle with two
+    idle cycles to the next frame, adds at most ``45 - (E + 2) / 2`` chunks,
+    and a part of a pass at either end of the window at most 22.5. The team
+    codes have ``E`` from 126 to 198 and any DVB short code at least
+    ``3 * 9 + 2 * 36 - 1 = 98``, so with natural chunks alone the queue
+    holds at most 48. A parity drain, however, can push a chunk every cycle
+    for over 100 cycles (a band of up to 135 chunks), and a column-row row
+    can complete 24 chunks at once. While chunks come every cycle, every
+    blocked cycle adds one, and the 135 first touches of three short frames
+    of the normal slot that a lane fills could take the queue past 60.
+
+    The unit therefore raises ``bitdi_seq_ft_hold`` in the cycle after its
+    queue holds 48 chunks or more, the sequencer registers it, and while the
+    registered hold is set no new run is picked while any group in the
+    issue window is still untouched in the frame (a run already started goes
+    on). Testing the whole window rather than the picked entry keeps the
+    scan's choice off the issue path. The last first-touch run picked
+    before the hold reads the pool two cycles after the queue reached 48, so
+    at most three blocked cycles and the refill cycle follow that point, and
+    the queue holds at most 52 chunks. From then on the pool writes a chunk
+    every cycle and at most one enters, so the input is never stopped for
+    room (``a_ft_hold`` in the sequencer's checker asserts the hold). In the
+    small build a run reads the pool at most once in four cycles, so without
+    drains the queue shrinks there, and the hold covers drains in the same
+    way.
+
+Strided parity guard
+    Within a frame the reader of band ``c`` must finish before the writer
+    starts band ``c + 2``. The writer takes at least ``24 * Q / 12 = 2Q``
+    cycles a band. In that time the other sources push at most one chunk for
+    every 24 of their LLRs, together with the writer's own lane at most
+    half the cycles, so the reader's ``Q`` chunks always find push slots,
+    and it needs ``12 * ceil(Q / 12)`` cycles of reads, at most 0.92 of the
+    writer's time (``Q = 13``). The guard therefore holds only while the
+    chunk queue has no room, which the first-touch hold prevents in the
+    whole design. The unit bench reaches it with a pool that refuses chunks
+    at random (scenario ``parity_guard``).
+
+    A strided frame's first parity beat waits while the lane's previous
+    frame drains. At its close that frame's last band, up to 135 chunks and
+    12 blocks, is unread, because block ``k`` is read only after the band's
+    last lane has written word ``k``. The next frame's first parity beat
+    follows at least 335 beats of its lane (header, 64 table words and 270
+    information beats). While that frame has started, its lane's drain goes
+    first, and in the 335 cycles it finds at least 65 + 135 push slots (the
+    lane brings no chunk during its header and table words and one chunk
+    every two cycles after them), against 135 chunks and 144 cycles of
+    reads. The bound holds at a lower lane rate as well, since the deadline
+    grows as fast as the slots. If both lanes close such a band together and
+    both have started their next frames, the two drains alternate and 270
+    chunks compete for about 265 slots before the earlier frame's parity,
+    which this argument does not close.
+
+Close of an aborted frame
+    A frame aborted after its table words closes 65 beats after its header,
+    while the frame before it may still drain. The abort goes to the lane's
+    spare closer and the input goes on. A second close of the lane while
+    both closers are taken waits for the drain. That needs two aborted
+    frames back to back within one drain, the second at least 132 beats
+    after the first frame's close. Behind a lone drain of 135 chunks, which
+    ends within about 205 cycles, such a close waits up to about 70 cycles,
+    but the next beats of that lane are then header and table beats, so a
+    cell is refused only if the other lane sends cells meanwhile, which
+    slows the lane down accordingly. The case with both lanes draining is
+    open.
+
+The unit bench reaches the two stalls that the scenarios
+``parity_drain_lanes`` (both lanes close a band of ``Q = 135`` together and
+the memory lane follows with a short strided frame alone) and
+``abort_behind_drain`` (an abort after the table words behind such a drain,
+with only satellite cells after it) were written for: before these changes
+they refused cells in 4 of 18 and 4 of 6 seeds, for up to 49 and 30 cycles.
 
 Clocks and resets
 -----------------
@@ -555,4 +668,4 @@ each input lane, and the boundary store one data RAM for each input lane. The
 bit deinterleaver keeps in flops its chunk registers, column gathers and slots
 (about 23,000 flops for both lanes), transposers (6,912), parity word queues
 (about 5,500) and boundary tags. Synthesis of the unit (``make synth-bitdi``)
-gives 52,160 flops and 89 fakeregfile_64x64 macros.
+gives 52,187 flops and 89 fakeregfile_64x64 macros.

@@ -151,8 +151,10 @@ These do not fail a test today.
 - No mutant row was drawn from the lines that the short-frame input-rate
   fix changed (the first-touch run in the sequencer and pool, the pool's
   decode-queue head, the demapper's pacing of header and table beats, the
-  cell input's header run and the 64-entry chunk queue) or from the common
-  FIFO's wrap at its depth. The rows of the table follow their lines where
+  cell input's header run and the 64-entry chunk queue), from the lines
+  that bound the input stalls inside a frame (the first-touch hold, the
+  parity drain priority and the spare closer) or from the common FIFO's
+  wrap at its depth. The rows of the table follow their lines where
   these changes moved them.
 - The pool's order checker keeps pair matrices, so a frame that waits for
   any time keeps its place (:doc:`verification`). A wait long enough to wrap
@@ -204,28 +206,30 @@ These do not fail a test today.
   move that frame's report. This was read off the harness and not confirmed
   by a trace. It bears on how far the bounded proofs model the decoder, not
   on the RTL.
-- The bit deinterleaver's chunk queue of 64 entries is sized for the
-  first-touch reads of one short frame in the large build, 45 reads back to
-  back against at most 0.75 chunks a cycle from both lanes, which leaves up
-  to 34 chunks queued. Several short frames decoded back to back in one pass
-  each (a cap of 1 or bypass), all in the normal slot that a lane is
-  filling, could hold the pool longer. That case was neither worked out nor
-  run. In the small build a run reads the pool at most one cycle in four,
-  which leaves 0.75 of the cycles for chunks, exactly the most that both
-  lanes bring with 4096-QAM on the memory lane and the satellite port at
-  225 MHz.
-- The demapper gives back a backlog only between frames. A bit deinterleaver
-  stall on a cell inside a frame still refuses that cell at its input: a
-  chunk queue beyond 60 entries, the strided parity guard, or the close of a
-  frame aborted behind a draining frame, which waits for the drain. None of
-  these came up in the input-rate tests.
+- The demapper gives back a backlog only between frames, so 15 cycles of
+  bit deinterleaver stall inside a frame refuse a cell. Of the three stalls
+  left inside a frame (:doc:`architecture`, Cells refused inside a frame),
+  two have cases that the written bounds do not close. Both lanes closing
+  a strided band of ``Q = 135`` together, each with its next frame
+  started, leave 270 parity chunks for about 265 push slots before the
+  earlier next frame's parity, so its parity beat may be held for some
+  cycles. Two frames aborted after their table words back to back behind
+  such a drain hold the input for up to about 70 cycles at the second
+  abort, which refuses cells only if the other lane sends them meanwhile.
+  Neither case was run, and the figures are worked out, not measured.
+- The first-touch hold stops new picks while the chunk queue holds 48
+  chunks or more and the issue window holds an untouched group, which costs
+  the decoder issue cycles only then, non-first-touch circulants included.
+  No test raises it at the top level or measures that cost. The decoder
+  bench raises it at random in a quarter of the cycles (``make
+  test-decoder``, run ``large-hold``), and the hazard proofs hold it off.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved. At most
   four words were queued in the unit bench at full pool rate
   (``test-inpath``), and no cell was refused in ``input_rate`` with both
-  lanes busy. The bound with both lanes sharing the chunk queue was not
-  worked out.
+  lanes busy. The column-row drain with both lanes sharing the chunk queue
+  was not worked out.
 - A column-row frame with one parity group completes a word with every LLR,
   so behind a long drain it could reach its own close with its own words still
   queued. Those words keep landing during its drain by design, but no bench
@@ -290,7 +294,7 @@ Missed targets
 --------------
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 54,925 flops (``make synth-bitdi``), against a target of
+  design and holds 52,187 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 
@@ -339,7 +343,7 @@ Missed targets
   (``cfg_q``, ``plan_parity_s1``) into the parity row store's staging words
   (``write_q``, ``stage_data_q``), a subtract, an add and a shift behind
   plan bits that fan out to both lanes' writers. The bit deinterleaver alone
-  keeps 121 ps with ideal clocks (``make synth-bitdi``). The whole-build
+  keeps 115 ps with ideal clocks (``make synth-bitdi``). The whole-build
   figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
   and -102 ps, the small build then on the satellite FIFO's loss counters),
   so margins of this size are not firm. At the estimate the whole builds

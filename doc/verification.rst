@@ -86,6 +86,15 @@ demapper refuses while the input offers one every cycle. The plusargs of the
 other runs set how often the pool is ready, its long holds and the gaps in the
 input.
 
+The bench sends both lanes' beats as one stream in a fixed order, so a beat
+that the demapper refuses holds back the beats behind it of either lane. A
+stall at a lane's frame boundary therefore refuses cells only where the beats
+behind it are the other lane's cells, as in ``abort_behind_drain``, which
+ends the memory lane with the aborted frame. ``parity_drain_lanes`` and
+``abort_behind_drain`` refused cells (4 of 18 and 4 of 6 seeds) before the
+parity drain priority and the spare closer, and the listed seeds are among
+those that did.
+
 Rotated frames (class 2) are driven as the memory lane hands them on after
 the Q pairing, each cell with its own I and Q weight. The reference finds
 their raw metrics by enumerating every lattice point, and the generator stops

@@ -76,7 +76,7 @@ INPATH_RUNS := \
   parity_drain_lanes:64:+no_stall=1 \
   parity_drain_lanes:76:+no_stall=1 \
   abort_behind_drain:83:+no_stall=1 \
-  abort_behind_drain:85:+no_stall=1 \
+  abort_behind_drain:80:+no_stall=1 \
   abort_behind_drain_next:90:+ready=50+hold=3000+gap=10 \
   abort_behind_drain_next:100:+no_stall=1 \
   rot_short:45:+no_stall=1 \

@@ -82,10 +82,12 @@ both builds:
   header and tables read ahead while the current frame streams;
 - one cell a cycle into the demapper and the bit deinterleaver for the whole
   of every frame, normal or short, on both lanes at once: a first-touch run of
-  the decoder reads the pool once, the chunk queue holds 64 chunks, and the
-  demapper takes header and table beats only once its queue has caught up, so
-  the stalls behind the pool and behind column-row headers are given back
-  between frames;
+  the decoder reads the pool once, the chunk queue holds 64 chunks and holds
+  back first touches from 48 on, a lane's parity drain goes first once its
+  next frame has started, an abort behind a drain waits in a spare closer, and
+  the demapper takes header and table beats only once its queue has caught
+  up, so the stalls behind the pool and behind column-row headers are given
+  back between frames;
 - demapping of QPSK, 8PSK, 16APSK and 32APSK by exhaustive search over loaded
   points and of square QAM from 16 to 4096 points, with channel-state and
   noise weighting and 6-bit symmetric saturation, in normal and short frames;
@@ -194,19 +196,21 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
 | cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
 | demapper | 222,206 | 39,409 | 31,241 | +101 | +119 | `make synth-demap` |
-| bit deinterleaver | 217,830 | 52,160 | 51,762 (20,410) | +13 | +121 | `make synth-bitdi` |
+| bit deinterleaver | 217,637 | 52,187 | 51,696 (20,410) | +7 | +115 | `make synth-bitdi` |
 | pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
-| sequencer | 11,482 | 2,329 | 1,790 | +31 | +46 | `make synth-seq` |
+| sequencer | 11,297 | 2,330 | 1,764 | +10 | +56 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 179,166 | 9,821 | 24,516 | +97 | +239 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
 | whole large build | 1,099,248 | 178,342 | 587,672 (433,028) | +4 | -187 | `make synth-top` |
 | whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
 
-The rows of the cell input, demapper, pool and sequencer come from the
-synthesis steps of their layout runs (`make pnr-<unit>`, the same script and
-settings as `make synth-<unit>`) on the final RTL, the bit deinterleaver's
-from `make synth-bitdi` on the same RTL, the whole
+The rows of the cell input, demapper and pool come from the synthesis steps
+of their layout runs (`make pnr-<unit>`, the same script and settings as
+`make synth-<unit>`) on the final RTL, the sequencer's and the bit
+deinterleaver's from `make synth-seq` and `make synth-bitdi` on the RTL with
+the first-touch hold and the spare closer (neither unit was laid out again,
+and the whole builds were not synthesized again after it), the whole
 large build's from `make synth-top` and the whole small build's from the
 synthesis step of `make pnr-small`. The register block's row comes from `make
 synth-regs` on the RTL of release 1.1, which has not changed since, and the
