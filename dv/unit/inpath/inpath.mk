@@ -73,6 +73,12 @@ INPATH_RUNS := \
   colrow_back_to_back:38:+no_stall=1 \
   colrow_short_behind:43:+no_stall=1 \
   colrow_drain_abort:44:+ready=50+expect_stall=96 \
+  parity_drain_lanes:64:+no_stall=1 \
+  parity_drain_lanes:76:+no_stall=1 \
+  abort_behind_drain:83:+no_stall=1 \
+  abort_behind_drain:80:+no_stall=1 \
+  abort_behind_drain_next:90:+ready=50+hold=3000+gap=10 \
+  abort_behind_drain_next:100:+no_stall=1 \
   rot_short:45:+no_stall=1 \
   rot_short:46:+ready=60+hold=3000+gap=10 \
   rot_normal:47:+no_stall=1 \
