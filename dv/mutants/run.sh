@@ -18,7 +18,7 @@ run_one() {
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp -p --parents -t "$copy"
   # generated vectors keep their times, so the copy does not remake them
-  for vectors in decoder/vectors bch/vectors.txt bch/bm_vectors.txt; do
+  for vectors in decoder/vectors bch/vectors.txt bch/bm_vectors.txt inpath/ref; do
     if [ -e "$build/$vectors" ]; then
       mkdir -p "$copy/build/$(dirname "$vectors")"
       cp -rp "$build/$vectors" "$copy/build/$vectors"
@@ -66,8 +66,9 @@ PY
 
 # the vector sets are made once, before any copy, because the BCH set alone
 # takes gigabytes to make; a step that runs beside this one must not be making
-# them at the same time. Only the decoder and BCH benches read them.
-if awk -F'\t' -v units="$units" '$1 ~ /^M/ && (units == "  " || index(units, " " $2 " ")) && $8 ~ /^sim-(decoder|bch)/ { found = 1 }
+# them at the same time. Only the decoder, BCH and input-path benches read
+# them.
+if awk -F'\t' -v units="$units" '$1 ~ /^M/ && (units == "  " || index(units, " " $2 " ")) && $8 ~ /^sim-(decoder|bch|inpath)/ { found = 1 }
     END { exit !found }' "$table"; then
   make --no-print-directory test-vectors >"$work/vectors.log" 2>&1 ||
     echo "vector generation failed, see $work/vectors.log"

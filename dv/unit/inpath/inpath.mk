@@ -90,9 +90,29 @@ INPATH_RUNS := \
 # failure that is already there as a kill
 INPATH_KNOWN_RUNS :=
 
-.PHONY: test-inpath lint-inpath
+.PHONY: test-inpath lint-inpath inpath-refs
 
-TEST_PREPARE += $(INPATH_OUT)/obj/Vtb_inpath
+TEST_PREPARE += $(INPATH_OUT)/obj/Vtb_inpath inpath-refs
+TEST_VECTORS += inpath-refs
+
+# reference vectors of every scenario, in a folder a run; they depend on the
+# reference and the model alone, so test-inpath, sim-inpath and every mutant
+# run read the same set, made once
+INPATH_REF := $(INPATH_OUT)/ref
+inpath_name = $(word 1,$(subst :, ,$(1)))-$(word 2,$(subst :, ,$(1)))
+INPATH_REFS := $(foreach run,$(INPATH_RUNS) $(INPATH_KNOWN_RUNS),$(INPATH_REF)/$(call inpath_name,$(run))/.complete)
+inpath_seed = $(lastword $(subst -, ,$(1)))
+
+$(INPATH_REF)/%/.complete: $(INPATH_DIR)/inpath_ref.py $(MODEL_SOURCES)
+	@rm -rf $(@D); mkdir -p $(INPATH_REF)
+	@python3 $(INPATH_DIR)/inpath_ref.py $(patsubst %-$(call inpath_seed,$*),%,$*) $(@D) --seed $(call inpath_seed,$*) \
+	  >$(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+	@touch $@
+
+# steps that run side by side take the lock in turn, so each set is made once
+inpath-refs:
+	@mkdir -p $(INPATH_OUT)
+	@flock $(INPATH_OUT)/ref.lock $(MAKE) -s --no-print-directory $(INPATH_REFS)
 
 # the scenarios spend most of their time in the model's fast-path C++, so
 # that part is compiled at -O1, as for the decoder bench, and the rest
@@ -108,8 +128,8 @@ $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpat
 # the runs go side by side, INPATH_JOBS at a time
 INPATH_JOBS ?= $(shell nproc)
 
-test-inpath: $(INPATH_OUT)/obj/Vtb_inpath
-	@INPATH_JOBS=$(INPATH_JOBS) $(INPATH_DIR)/run.sh $< $(INPATH_OUT) $(INPATH_RUNS) $(INPATH_KNOWN_RUNS)
+test-inpath: $(INPATH_OUT)/obj/Vtb_inpath inpath-refs
+	@INPATH_JOBS=$(INPATH_JOBS) $(INPATH_DIR)/run.sh $< $(INPATH_OUT) $(INPATH_REF) $(INPATH_RUNS) $(INPATH_KNOWN_RUNS)
 
 # both units alone, Verilator and slang; they have no build parameters
 lint-inpath:

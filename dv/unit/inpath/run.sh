@@ -1,25 +1,28 @@
 #!/usr/bin/env bash
-# runs the input-path scenarios INPATH_JOBS at a time, each with its
-# reference vectors from inpath_ref.py, and judges them in list order
-# usage: run.sh BENCH OUT_DIR SCENARIO:SEED:PLUSARGS...
+# runs the input-path scenarios INPATH_JOBS at a time, each on the reference
+# vectors that inpath_ref.py wrote into REF_DIR/SCENARIO-SEED, and judges them
+# in list order
+# usage: run.sh BENCH OUT_DIR REF_DIR SCENARIO:SEED:PLUSARGS...
 set -u
 bench=$1
 out=$2
-shift 2
+refs=$3
+shift 3
 jobs=${INPATH_JOBS:-$(nproc)}
 [ "$jobs" -ge 1 ] || jobs=1
-ref=$(dirname "$0")/inpath_ref.py
 
 run_one() {
-  local scenario seed args name dir
+  local scenario seed args name dir vectors
   IFS=: read -r scenario seed args <<<"$1"
   name=$scenario-$seed
   dir=$out/$name
-  rm -f "$dir.verdict"
+  vectors=$refs/$name
+  rm -f "$dir.verdict" "$dir.log"
+  [ -e "$vectors/.complete" ] || echo "ERROR: no reference vectors in $vectors" >"$dir.log"
   # shellcheck disable=SC2086
-  if python3 "$ref" "$scenario" "$dir" --seed "$seed" >"$dir.log" 2>&1 &&
-    "$bench" +vectors="$dir" +seed="$seed" ${args//+/ +} +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 +verilator+coverage+file+"$dir.cov.dat" >>"$dir.log" 2>&1 &&
+  if [ -e "$vectors/.complete" ] &&
+    "$bench" +vectors="$vectors" +seed="$seed" ${args//+/ +} +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 +verilator+coverage+file+"$dir.cov.dat" >"$dir.log" 2>&1 &&
     grep -q '^RESULT PASS' "$dir.log"; then
     echo PASS >"$dir.verdict"
   else
