@@ -82,18 +82,17 @@ sim-poolout:
 	$(call sim_run,poolout-small,tb_poolout,mgz_pool,--timescale 1ns/1ps +incdir+$(POOLOUT_DIR) -GSTREAMS=2 -GSLOTS=3 +seed=$(SIM_SEED) +frames=$(POOLOUT_FRAMES) $(POOLOUT_RTL) $(POOLOUT_TB))
 	$(call sim_total,sim-poolout,poolout-large poolout-small)
 
-# one run a scenario, each with its reference vectors; a run passes on its
-# RESULT PASS line
-sim-inpath:
+# one run a scenario, each on its reference vectors from inpath-refs; a run
+# passes on its RESULT PASS line
+sim-inpath: inpath-refs
 	@mkdir -p $(SIM_BUILD)/inpath; passed=0; failed=0; \
 	for run in $(INPATH_RUNS); do \
 	  if [ "$(SIM_STOP_FIRST)" = 1 ] && [ $$failed -gt 0 ]; then echo "later runs not run after the first failing run"; break; fi; \
 	  IFS=: read -r scenario seed args <<<"$$run"; \
 	  name=$$scenario-$$seed; dir=$(SIM_BUILD)/inpath/$$name; \
-	  if ! python3 $(INPATH_DIR)/inpath_ref.py $$scenario $$dir --seed $$seed > $$dir.log 2>&1 \
-	    || ! $(POPPY) sim $(POPPY_THREADS) --top tb_inpath --seed $$seed --two-state=random:$$seed --two-state-module mgz_bitdi \
-	      $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpath.sv +vectors=$$dir +seed=$$seed $${args//+/ +} \
-	      >> $$dir.log 2>&1 \
+	  if ! $(POPPY) sim $(POPPY_THREADS) --top tb_inpath --seed $$seed --two-state=random:$$seed --two-state-module mgz_bitdi \
+	      $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpath.sv +vectors=$(INPATH_REF)/$$name +seed=$$seed $${args//+/ +} \
+	      > $$dir.log 2>&1 \
 	    || ! grep -q '^RESULT PASS' $$dir.log; then \
 	    if grep -qE "$(SIM_BUILD_ERROR)" $$dir.log; then \
 	      echo "sim-inpath: no result, $$name did not build (see $$dir.log)"; exit 1; \
