@@ -39,9 +39,15 @@ INPATH_VFLAGS := --binary $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-l
 # column-row slot-full stall, 4 header held for a lane's last cells, 8 close
 # held for the column setup, 16 a close's part word flushed as the next frame
 # starts, 32 a close held while the lane's previous close drains, 64 a drain
-# that ends after the next frame's start and before its first parity llr)
+# that ends after the next frame's start and before its first parity llr).
+# The mutant runs stop at the first failing run, so the runs that failed
+# first under the mutants of the table come first
 INPATH_RUNS := \
   qpsk_seq:1:+no_stall=1 \
+  rot_short:45:+no_stall=1 \
+  rot_lanes:49:+ready=55+hold=3000+gap=15 \
+  colrow_setup_close:33:+no_stall=1+expect_stall=8 \
+  table_refused:40:+ready=80+hold=5000 \
   qpsk_par:2:+no_stall=1 \
   qpsk_lanes_abort:3:+no_stall=1 \
   qpsk_lanes_abort:4:+ready=55+hold=3000+gap=15 \
@@ -50,7 +56,6 @@ INPATH_RUNS := \
   apsk:7:+no_stall=1 \
   apsk:8:+ready=70+hold=4000+gap=30 \
   table_error:9:+ready=80+hold=5000 \
-  table_refused:40:+ready=80+hold=5000 \
   column_row:10:+no_stall=1 \
   column_row:11:+ready=60+hold=3000+gap=10 \
   column_row_parity:12:+no_stall=1 \
@@ -67,17 +72,14 @@ INPATH_RUNS := \
   column_row_pieces:31:+no_stall=1 \
   column_row_pieces:39:+ready=50+hold=2000+gap=5 \
   column_row_run_ends:32:+no_stall=1 \
-  colrow_setup_close:33:+no_stall=1+expect_stall=8 \
   parity_guard:34:+ready=45+expect_stall=1 \
   colrow_flush_start:41:+no_stall=1+expect_stall=16 \
   colrow_back_to_back:38:+no_stall=1 \
   colrow_short_behind:43:+no_stall=1 \
   colrow_drain_abort:44:+ready=50+expect_stall=96 \
-  rot_short:45:+no_stall=1 \
   rot_short:46:+ready=60+hold=3000+gap=10 \
   rot_normal:47:+no_stall=1 \
   rot_lanes:48:+no_stall=1 \
-  rot_lanes:49:+ready=55+hold=3000+gap=15 \
   rot_table_error:50:+ready=80+hold=5000 \
   rot_reset_mid:51:+no_stall=1 \
   rot_reset_mid:52:+ready=60+hold=3000+gap=10 \
