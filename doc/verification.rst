@@ -133,8 +133,8 @@ and products of up to 49 bits, and the other axis's bits tie at zero. The
 generator counts, from the model's
 raw metrics, the LLRs clamped at each sign, the nonzero LLRs below the clamp,
 the products rounded to zero and the largest product of every frame, prints
-them in the run's log, and stops the run if a frame misses the case it is
-there for.
+them in the log of the run's reference vectors, and fails the run if a frame
+misses the case it is there for.
 
 The three runs of these scenarios add 15 s of CPU time to ``make
 test-inpath`` with ``INPATH_JOBS=2`` on two cores of the shared machine, where
@@ -243,7 +243,13 @@ compile each, and ``modes_parity``, whose parity checker reads the test's
 own dumps while it runs, runs alone after the batch. ``make mutants`` runs
 ``MUTANT_JOBS`` mutants at a time, each test stopping at its first failing
 run. The input-path bench runs its scenarios ``INPATH_JOBS`` at a time. The
-runner prints each suite's wall and CPU time.
+reference vectors of its scenarios depend on ``inpath_ref.py`` and the model
+alone, so they are one of the vector sets (``make inpath-refs``, a folder a
+run in ``build/inpath/ref``), made once under a lock and read by ``make
+test-inpath``, ``make sim-inpath`` and every mutant copy, which gets them
+with the decoder and BCH sets. A run whose vectors are missing fails, and a
+failure to make them leaves the bench without a result. The runner prints
+each suite's wall and CPU time.
 
 The batch was measured with ``make test-top`` and ``make test-top-large`` on
 the tree before it (a process a test) and on the tree with it, both trees
@@ -509,6 +515,36 @@ step                      wall, CPU
 ``make coverage``         4,860 s, 1,346 s
 ========================  ==================
 
+The mutant step was then cut by two changes. Each was measured
+with ``make mutants`` on a clean clone of the tree before and after it, with
+the vector sets already made, confined to two cores of the shared machine
+(``taskset -c 6,7``, so two mutants at a time), one run after the other.
+The figure is the user and system time of the whole step from
+``/usr/bin/time``. The machine's load average stood between about 11 and 21.
+Every run gave the same verdicts: 47 killed, M30 survived and listed, and 9
+proved equivalent.
+
+- The reference vectors of the input-path scenarios are made once for every
+  run that reads them (``make inpath-refs``), instead of once for each run in
+  each mutant copy. The 43 sets took 50 s of CPU time on one core. ``make
+  test-inpath`` with its bench built and ``INPATH_JOBS=1`` took 222 s of CPU
+  time before and 161 s after, plus these 50 s, which CI now spends in its
+  vector step, and all 43 coverage data files were the same byte for byte.
+  ``make sim-inpath`` took 183 s before and 144 s after.
+- The runs that failed first under the mutants come first in
+  ``INPATH_RUNS``. Before, M51, M55 and M60 passed 32 runs and M53 36 runs
+  before the run that killed them, and M15 and M29 passed 26 and 9. After,
+  M51, M55 and M60 passed one run, M53 two, M15 three and M29 four, and each
+  was killed by the same run as before.
+
+========================================  ===============
+``make mutants``                          CPU
+========================================  ===============
+before both changes                       1,334 s
+shared reference vectors                  1,143 s
+the failing runs first                    504 s
+========================================  ===============
+
 Mutants
 -------
 
@@ -599,8 +635,12 @@ bit deinterleaver   7     4       M47, M48, M61      none    ``sim-inpath``
 
 The rows of rotated constellations and the run that first failed in each
 test are below. The input-path bench runs its scenarios in the order of
-``INPATH_RUNS``, the rotated ones last, and stops at the first failing run.
-The cell-input bench runs its large build first.
+``INPATH_RUNS`` and stops at the first failing run. The runs that failed first
+under the table's mutants (``qpsk_seq`` 1, ``rot_short`` 45, ``rot_lanes``
+49, ``colrow_setup_close`` 33 and ``table_refused`` 40) come first. The
+verdicts below were first taken with the rotated runs last, and a run of
+every mutant in the present order failed each row in the same run. The
+cell-input bench runs its large build first.
 
 ======  =============================  =======  ===========================
 mutant  fault                          class    verdict
