@@ -39,9 +39,15 @@ INPATH_VFLAGS := --binary $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-l
 # column-row slot-full stall, 4 header held for a lane's last cells, 8 close
 # held for the column setup, 16 a close's part word flushed as the next frame
 # starts, 32 a close held while the lane's previous close drains, 64 a drain
-# that ends after the next frame's start and before its first parity llr)
+# that ends after the next frame's start and before its first parity llr).
+# The mutant runs stop at the first failing run, so the runs that failed
+# first under the mutants of the table come first
 INPATH_RUNS := \
   qpsk_seq:1:+no_stall=1 \
+  rot_short:45:+no_stall=1 \
+  rot_lanes:49:+ready=55+hold=3000+gap=15 \
+  colrow_setup_close:33:+no_stall=1+expect_stall=8 \
+  table_refused:40:+ready=80+hold=5000 \
   qpsk_par:2:+no_stall=1 \
   qpsk_lanes_abort:3:+no_stall=1 \
   qpsk_lanes_abort:4:+ready=55+hold=3000+gap=15 \
@@ -50,7 +56,6 @@ INPATH_RUNS := \
   apsk:7:+no_stall=1 \
   apsk:8:+ready=70+hold=4000+gap=30 \
   table_error:9:+ready=80+hold=5000 \
-  table_refused:40:+ready=80+hold=5000 \
   column_row:10:+no_stall=1 \
   column_row:11:+ready=60+hold=3000+gap=10 \
   column_row_parity:12:+no_stall=1 \
@@ -67,7 +72,6 @@ INPATH_RUNS := \
   column_row_pieces:31:+no_stall=1 \
   column_row_pieces:39:+ready=50+hold=2000+gap=5 \
   column_row_run_ends:32:+no_stall=1 \
-  colrow_setup_close:33:+no_stall=1+expect_stall=8 \
   parity_guard:34:+ready=45+expect_stall=1 \
   colrow_flush_start:41:+no_stall=1+expect_stall=16 \
   colrow_back_to_back:38:+no_stall=1 \
@@ -79,11 +83,9 @@ INPATH_RUNS := \
   abort_behind_drain:80:+no_stall=1 \
   abort_behind_drain_next:90:+ready=50+hold=3000+gap=10 \
   abort_behind_drain_next:100:+no_stall=1 \
-  rot_short:45:+no_stall=1 \
   rot_short:46:+ready=60+hold=3000+gap=10 \
   rot_normal:47:+no_stall=1 \
   rot_lanes:48:+no_stall=1 \
-  rot_lanes:49:+ready=55+hold=3000+gap=15 \
   rot_table_error:50:+ready=80+hold=5000 \
   rot_reset_mid:51:+no_stall=1 \
   rot_reset_mid:52:+ready=60+hold=3000+gap=10 \
@@ -96,9 +98,29 @@ INPATH_RUNS := \
 # failure that is already there as a kill
 INPATH_KNOWN_RUNS :=
 
-.PHONY: test-inpath lint-inpath
+.PHONY: test-inpath lint-inpath inpath-refs
 
-TEST_PREPARE += $(INPATH_OUT)/obj/Vtb_inpath
+TEST_PREPARE += $(INPATH_OUT)/obj/Vtb_inpath inpath-refs
+TEST_VECTORS += inpath-refs
+
+# reference vectors of every scenario, in a folder a run; they depend on the
+# reference and the model alone, so test-inpath, sim-inpath and every mutant
+# run read the same set, made once
+INPATH_REF := $(INPATH_OUT)/ref
+inpath_name = $(word 1,$(subst :, ,$(1)))-$(word 2,$(subst :, ,$(1)))
+INPATH_REFS := $(foreach run,$(INPATH_RUNS) $(INPATH_KNOWN_RUNS),$(INPATH_REF)/$(call inpath_name,$(run))/.complete)
+inpath_seed = $(lastword $(subst -, ,$(1)))
+
+$(INPATH_REF)/%/.complete: $(INPATH_DIR)/inpath_ref.py $(MODEL_SOURCES)
+	@rm -rf $(@D); mkdir -p $(INPATH_REF)
+	@python3 $(INPATH_DIR)/inpath_ref.py $(patsubst %-$(call inpath_seed,$*),%,$*) $(@D) --seed $(call inpath_seed,$*) \
+	  >$(@D).log 2>&1 || { cat $(@D).log; exit 1; }
+	@touch $@
+
+# steps that run side by side take the lock in turn, so each set is made once
+inpath-refs:
+	@mkdir -p $(INPATH_OUT)
+	@flock $(INPATH_OUT)/ref.lock $(MAKE) -s --no-print-directory $(INPATH_REFS)
 
 # the scenarios spend most of their time in the model's fast-path C++, so
 # that part is compiled at -O1, as for the decoder bench, and the rest
@@ -114,8 +136,8 @@ $(INPATH_OUT)/obj/Vtb_inpath: $(INPATH_RTL) $(INPATH_CHK) $(INPATH_DIR)/tb_inpat
 # the runs go side by side, INPATH_JOBS at a time
 INPATH_JOBS ?= $(shell nproc)
 
-test-inpath: $(INPATH_OUT)/obj/Vtb_inpath
-	@INPATH_JOBS=$(INPATH_JOBS) $(INPATH_DIR)/run.sh $< $(INPATH_OUT) $(INPATH_RUNS) $(INPATH_KNOWN_RUNS)
+test-inpath: $(INPATH_OUT)/obj/Vtb_inpath inpath-refs
+	@INPATH_JOBS=$(INPATH_JOBS) $(INPATH_DIR)/run.sh $< $(INPATH_OUT) $(INPATH_REF) $(INPATH_RUNS) $(INPATH_KNOWN_RUNS)
 
 # both units alone, Verilator and slang; they have no build parameters
 lint-inpath:
