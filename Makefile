@@ -33,9 +33,10 @@ lint-format:
 format:
 	@for file in $(SV_SOURCES); do $(VERIBLE_FORMAT) --flagfile $(FORMAT_FLAGS) --inplace $$file || exit 1; done
 
-$(addprefix lint-,$(BUILDS)): lint-%: rtl/mgz_%.f
-	$(VERILATOR) --lint-only -Wall --top-module mgz_top rtl/lint/waivers.vlt -F $<
-	$(SLANG) --quiet --top mgz_top -F $<
+# each build with its checkers bound, as the simulations read it
+$(addprefix lint-,$(BUILDS)): lint-%: rtl/mgz_%.f rtl/sim_checkers.f
+	$(VERILATOR) --lint-only -Wall --top-module mgz_top rtl/lint/waivers.vlt -F $< -F rtl/sim_checkers.f
+	$(SLANG) --quiet -Werror --top mgz_top -F $< -F rtl/sim_checkers.f
 
 # every suite prints its own "N passed, N failed" line; the runner adds them up
 # and starts the longest suites first

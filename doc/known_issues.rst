@@ -103,6 +103,10 @@ These do not fail a test today.
   masks and reset values as literals, so a drift there from the package is
   not caught by that check. The top-level tests mostly read fields by bit
   ranges typed into the code rather than by the package's masks.
+- ``make lint`` reads each build with its bound checkers, so a design signal
+  that only a checker reads is not reported as unused. A second Verilator
+  run of each build without the checkers would report it, at about the CPU
+  time of the present runs again.
 - The bit deinterleaver holds a header until the column-row frame before it
   on the same lane has left the column delay line, and the demapper gives the
   backlog back by refusing header and table beats. No cell is refused, so the

@@ -44,6 +44,20 @@ directly rather than computed from a received word, so that the final length
 ``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
 from a separate textbook Berlekamp-Massey over galois fields.
 
+Lint
+----
+
+``make lint`` checks that every SystemVerilog file is as the formatter writes
+it, then runs Verilator (``--lint-only -Wall``) and slang on each build with
+the bound checkers of ``rtl/sim_checkers.f``, so the checkers are read bound
+to the design as in simulation. A warning from either tool fails the target
+(slang runs with ``-Werror``). Every waiver carries its reason, in
+``rtl/lint/waivers.vlt`` or beside the lines it covers. In the checkers the
+waivers cover struct fields that a checker does not check, the ports of a RAM
+checker whose wrapper allows a read of the word being written, and the reset,
+which checkers sample as data. Because the checkers are bound, a design
+signal that only a checker reads counts as used and is not reported.
+
 Register header
 ---------------
 

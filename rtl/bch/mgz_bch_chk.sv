@@ -14,7 +14,7 @@ module mgz_bch_chk
     input logic pool_bch_hd_rd_ready,
     input logic bch_pool_result_valid,
     input mgz_bch_result_t bch_pool_result,
-    input mgz_stat_evt_t bch_regs_evt,
+    input logic bch_regs_evt_valid,
     input logic out_bch_req_valid,
     input mgz_correct_req_t out_bch_req,
     input logic bch_out_req_ready,
@@ -139,7 +139,7 @@ module mgz_bch_chk
         bch_pool_ready,
         bch_pool_hd_rd_valid,
         bch_pool_result_valid,
-        bch_regs_evt.valid,
+        bch_regs_evt_valid,
         bch_out_req_ready,
         bch_out_valid
       }
@@ -196,7 +196,7 @@ module mgz_bch_chk
     frames_in_q >= 0 && frames_in_q <= PIPELINE_FRAMES)
   else $error("frames in flight out of range");
 
-  assert property (@(posedge clk) disable iff (!rst_n) bch_regs_evt.valid |-> bch_pool_result_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) bch_regs_evt_valid |-> bch_pool_result_valid)
   else $error("statistics event without a result");
 
   // corrected stream
@@ -226,7 +226,7 @@ bind mgz_bch mgz_bch_chk #(
     .pool_bch_hd_rd_ready  (pool_bch_hd_rd_ready),
     .bch_pool_result_valid (bch_pool_result_valid),
     .bch_pool_result       (bch_pool_result),
-    .bch_regs_evt          (bch_regs_evt),
+    .bch_regs_evt_valid    (bch_regs_evt.valid),
     .out_bch_req_valid     (out_bch_req_valid),
     .out_bch_req           (out_bch_req),
     .bch_out_req_ready     (bch_out_req_ready),

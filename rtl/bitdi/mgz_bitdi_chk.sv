@@ -12,7 +12,10 @@ module mgz_bitdi_chk
     input logic pool_bitdi_ready,
     input mgz_err_t bitdi_regs_err,
     input logic queue_push,
+    // the subslot of a chunk is not checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     input mgz_chunk_t queue_push_chunk,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [QUEUE_COUNT_W-1:0] queue_count,
     input logic [1:0] store_refused,
     input logic [1:0] end_ok,

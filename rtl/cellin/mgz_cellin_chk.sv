@@ -34,25 +34,26 @@ module mgz_cellin_chk
     input mgz_alloc_req_t cellin_pool_alloc_req,
     input logic           pool_cellin_alloc_ready,
     input logic           pool_cellin_alloc_rsp_valid,
-    input mgz_alloc_rsp_t pool_cellin_alloc_rsp,
-    input mgz_bank_use_t  cellin_regs_bank_admit,
+    input logic           pool_cellin_alloc_granted,
+    input logic           cellin_regs_bank_admit_valid,
 
     input logic           cellin_demap_valid,
     input mgz_cell_beat_t cellin_demap_beat,
     input logic           demap_cellin_ready,
 
-    input logic           mem_lane_take,
-    input mgz_beat_e      mem_lane_kind,
-    input logic           mem_lane_last,
-    input logic           mem_tbl_move,
-    input logic           mem_pair_flush,
-    input logic           mem_pair_push,
-    input logic           mem_fifo_push,
-    input mgz_cell_beat_t mem_fifo_push_beat,
-    input logic           mem_rotated,
-    input logic           mem_hold_valid,
-    input logic           mem_hold_last,
-    input logic           sat_hold_valid
+    input logic      mem_lane_take,
+    input mgz_beat_e mem_lane_kind,
+    input logic      mem_lane_last,
+    input logic      mem_tbl_move,
+    input logic      mem_pair_flush,
+    input logic      mem_pair_push,
+    input logic      mem_fifo_push,
+    input mgz_beat_e mem_fifo_push_kind,
+    input logic      mem_fifo_push_last,
+    input logic      mem_rotated,
+    input logic      mem_hold_valid,
+    input logic      mem_hold_last,
+    input logic      sat_hold_valid
 );
 
   localparam int unsigned BOUNDARY_BEATS = 256;
@@ -80,7 +81,9 @@ module mgz_cellin_chk
 
   // ports idle in reset; a flop whose reset starts low without an edge only
   // takes its reset value at the first clock edge, so that edge is skipped
-  bit clk_seen = 1'b0;
+  bit clk_seen;
+
+  initial clk_seen = 1'b0;
 
   always @(posedge clk) clk_seen <= 1'b1;
 
@@ -122,17 +125,17 @@ module mgz_cellin_chk
 
   bank_admit_on_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cellin_regs_bank_admit.valid |-> pool_cellin_alloc_rsp_valid && pool_cellin_alloc_rsp.granted
+    cellin_regs_bank_admit_valid |-> pool_cellin_alloc_rsp_valid && pool_cellin_alloc_granted
         && $past(
       cellin_pool_alloc_valid && pool_cellin_alloc_ready
   ));
 
   grant_admits_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pool_cellin_alloc_rsp_valid && pool_cellin_alloc_rsp.granted
+    pool_cellin_alloc_rsp_valid && pool_cellin_alloc_granted
         && $past(
       cellin_pool_alloc_valid && pool_cellin_alloc_ready
-  ) |-> cellin_regs_bank_admit.valid);
+  ) |-> cellin_regs_bank_admit_valid);
 
   // demapper beats
   demap_held :
@@ -152,13 +155,16 @@ module mgz_cellin_chk
   order_e order_q[2];
   logic [TWORD_W:0] word_q[2];
   logic beat_fire;
+  // the reserved bits of a table word are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
   mgz_tbl_word_t beat_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic beat_in_order;
-  int unsigned lane;
+  logic lane;
 
   assign beat_fire = cellin_demap_valid && demap_cellin_ready;
   assign beat_word = mgz_tbl_word_t'(cellin_demap_beat.payload);
-  assign lane = int'(cellin_demap_beat.lane);
+  assign lane = cellin_demap_beat.lane;
 
   always_comb begin
     case (cellin_demap_beat.kind)
@@ -230,7 +236,10 @@ module mgz_cellin_chk
 
   // q weight outside rotated frames, with the class read from the beats
   logic [1:0] port_rotated_q;
+  // the I and Q samples of a cell are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
   mgz_cell_t beat_cell;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign beat_cell = mgz_cell_t'(cellin_demap_beat.payload);
 
@@ -255,7 +264,7 @@ module mgz_cellin_chk
   logic [1:0] pair_backlog_next;
 
   assign lane_cell_in = mem_lane_take && (mem_lane_kind == BEAT_CELL);
-  assign lane_cell_out = mem_fifo_push && (mem_fifo_push_beat.kind == BEAT_CELL);
+  assign lane_cell_out = mem_fifo_push && (mem_fifo_push_kind == BEAT_CELL);
   assign pair_backlog_next = pair_backlog_q + 2'(lane_cell_in) - 2'(lane_cell_out);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,7 +283,7 @@ module mgz_cellin_chk
 
   pair_cells_out_equal_cells_in :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lane_cell_out && mem_fifo_push_beat.last |-> pair_backlog_next == '0);
+    lane_cell_out && mem_fifo_push_last |-> pair_backlog_next == '0);
 
   pair_header_with_no_cell_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -307,50 +316,51 @@ module mgz_cellin_chk
 endmodule
 
 bind mgz_cellin mgz_cellin_chk u_mgz_cellin_chk (
-    .clk                        (clk),
-    .rst_n                      (rst_n),
-    .sat_clk                    (sat_clk),
-    .sat_rst_n                  (sat_rst_n),
-    .s_axis_tready              (s_axis_tready),
-    .crossing_write             (u_sat_fifo.crossing_write),
-    .crossing_full              (u_sat_fifo.crossing_full),
-    .m_axi_arid                 (m_axi_arid),
-    .m_axi_araddr               (m_axi_araddr),
-    .m_axi_arlen                (m_axi_arlen),
-    .m_axi_arsize               (m_axi_arsize),
-    .m_axi_arburst              (m_axi_arburst),
-    .m_axi_arcache              (m_axi_arcache),
-    .m_axi_arprot               (m_axi_arprot),
-    .m_axi_arvalid              (m_axi_arvalid),
-    .m_axi_arready              (m_axi_arready),
-    .m_axi_rready               (m_axi_rready),
-    .sat_fifo_push              (u_sat_fifo.fifo_push),
-    .sat_fifo_room              (u_sat_fifo.fifo_room),
-    .sat_fifo_pop               (sat_head_pop),
-    .sat_fifo_head_valid        (sat_head_valid),
-    .mem_buffer_push            (u_mem_cells.buffer_push),
-    .mem_buffer_room            (u_mem_cells.buffer_room),
-    .mem_buffer_pop             (u_mem_cells.buffer_pop),
-    .mem_buffer_head_valid      (u_mem_cells.buffer_head_valid),
-    .cellin_pool_alloc_valid    (cellin_pool_alloc_valid),
-    .cellin_pool_alloc_req      (cellin_pool_alloc_req),
-    .pool_cellin_alloc_ready    (pool_cellin_alloc_ready),
-    .pool_cellin_alloc_rsp_valid(pool_cellin_alloc_rsp_valid),
-    .pool_cellin_alloc_rsp      (pool_cellin_alloc_rsp),
-    .cellin_regs_bank_admit     (cellin_regs_bank_admit),
-    .cellin_demap_valid         (cellin_demap_valid),
-    .cellin_demap_beat          (cellin_demap_beat),
-    .demap_cellin_ready         (demap_cellin_ready),
-    .mem_lane_take              (u_mem_out.lane_take),
-    .mem_lane_kind              (mem_push_kind),
-    .mem_lane_last              (mem_push_last),
-    .mem_tbl_move               (u_mem_out.tbl_move),
-    .mem_pair_flush             (u_mem_out.pair_flush),
-    .mem_pair_push              (u_mem_out.pair_push),
-    .mem_fifo_push              (u_mem_out.fifo_push),
-    .mem_fifo_push_beat         (u_mem_out.fifo_push_beat),
-    .mem_rotated                (u_mem_out.rotated_q),
-    .mem_hold_valid             (u_mem_out.hold_valid_q),
-    .mem_hold_last              (u_mem_out.hold_last_q),
-    .sat_hold_valid             (u_sat_out.hold_valid_q)
+    .clk                         (clk),
+    .rst_n                       (rst_n),
+    .sat_clk                     (sat_clk),
+    .sat_rst_n                   (sat_rst_n),
+    .s_axis_tready               (s_axis_tready),
+    .crossing_write              (u_sat_fifo.crossing_write),
+    .crossing_full               (u_sat_fifo.crossing_full),
+    .m_axi_arid                  (m_axi_arid),
+    .m_axi_araddr                (m_axi_araddr),
+    .m_axi_arlen                 (m_axi_arlen),
+    .m_axi_arsize                (m_axi_arsize),
+    .m_axi_arburst               (m_axi_arburst),
+    .m_axi_arcache               (m_axi_arcache),
+    .m_axi_arprot                (m_axi_arprot),
+    .m_axi_arvalid               (m_axi_arvalid),
+    .m_axi_arready               (m_axi_arready),
+    .m_axi_rready                (m_axi_rready),
+    .sat_fifo_push               (u_sat_fifo.fifo_push),
+    .sat_fifo_room               (u_sat_fifo.fifo_room),
+    .sat_fifo_pop                (sat_head_pop),
+    .sat_fifo_head_valid         (sat_head_valid),
+    .mem_buffer_push             (u_mem_cells.buffer_push),
+    .mem_buffer_room             (u_mem_cells.buffer_room),
+    .mem_buffer_pop              (u_mem_cells.buffer_pop),
+    .mem_buffer_head_valid       (u_mem_cells.buffer_head_valid),
+    .cellin_pool_alloc_valid     (cellin_pool_alloc_valid),
+    .cellin_pool_alloc_req       (cellin_pool_alloc_req),
+    .pool_cellin_alloc_ready     (pool_cellin_alloc_ready),
+    .pool_cellin_alloc_rsp_valid (pool_cellin_alloc_rsp_valid),
+    .pool_cellin_alloc_granted   (pool_cellin_alloc_rsp.granted),
+    .cellin_regs_bank_admit_valid(cellin_regs_bank_admit.valid),
+    .cellin_demap_valid          (cellin_demap_valid),
+    .cellin_demap_beat           (cellin_demap_beat),
+    .demap_cellin_ready          (demap_cellin_ready),
+    .mem_lane_take               (u_mem_out.lane_take),
+    .mem_lane_kind               (mem_push_kind),
+    .mem_lane_last               (mem_push_last),
+    .mem_tbl_move                (u_mem_out.tbl_move),
+    .mem_pair_flush              (u_mem_out.pair_flush),
+    .mem_pair_push               (u_mem_out.pair_push),
+    .mem_fifo_push               (u_mem_out.fifo_push),
+    .mem_fifo_push_kind          (u_mem_out.fifo_push_beat.kind),
+    .mem_fifo_push_last          (u_mem_out.fifo_push_beat.last),
+    .mem_rotated                 (u_mem_out.rotated_q),
+    .mem_hold_valid              (u_mem_out.hold_valid_q),
+    .mem_hold_last               (u_mem_out.hold_last_q),
+    .sat_hold_valid              (u_sat_out.hold_valid_q)
 );

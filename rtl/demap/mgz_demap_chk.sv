@@ -28,15 +28,38 @@ module mgz_demap_chk
 
   // cycles since reset, up to the pipeline depth, so that a beat accepted
   // before a reset is never looked for after it
-  logic [$clog2(STAGES+1)-1:0] settled_q;
+  localparam int unsigned SETTLED_W = $clog2(STAGES + 1);
+  logic [SETTLED_W-1:0] settled_q;
+  logic settled;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settled_q <= '0;
-    end else if (settled_q != STAGES) begin
+    end else if (!settled) begin
       settled_q <= settled_q + 1'b1;
     end
   end
+
+  assign settled = settled_q == SETTLED_W'(STAGES);
+
+  // input beats of the last STAGES cycles, the oldest at the end; one delay
+  // line in place of a deep $past for each field
+  typedef struct packed {
+    logic accept;
+    mgz_cell_beat_t beat;
+  } accepted_t;
+
+  accepted_t accepted_q[STAGES];
+  accepted_t oldest;
+
+  always_ff @(posedge clk) begin
+    accepted_q[0] <= '{accept: accept, beat: cellin_demap_beat};
+    for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      accepted_q[stage] <= accepted_q[stage-1];
+    end
+  end
+
+  assign oldest = accepted_q[STAGES-1];
 
   // every class takes the same latency: class 2 metrics reach the raw stage
   // together with their cell
@@ -45,27 +68,19 @@ module mgz_demap_chk
   else $error("class 2 metrics out of step with their cell");
 
   // one output beat for each accepted beat, STAGES cycles later and in order
-  assert property (@(posedge clk) disable iff (!rst_n) settled_q == STAGES |-> queue_push == $past(
-      accept, STAGES
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> queue_push == oldest.accept)
   else $error("demap output beat without its input beat, or input beat lost");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    settled_q == STAGES && queue_push |->
-        queue_push_beat.lane == $past(
-      cellin_demap_beat.lane, STAGES
-  ) && queue_push_beat.kind == mgz_lbeat_e'($past(
-      cellin_demap_beat.kind, STAGES
-  )) && queue_push_beat.last == $past(
-      cellin_demap_beat.last, STAGES
-  ))
+    settled && queue_push |->
+        queue_push_beat.lane == oldest.beat.lane
+        && queue_push_beat.kind == mgz_lbeat_e'(oldest.beat.kind)
+        && queue_push_beat.last == oldest.beat.last)
   else $error("demap output beat differs in lane, kind or last flag from its input beat");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    settled_q == STAGES && queue_push && queue_push_beat.kind != LBEAT_LLRS |->
-        queue_push_beat.payload == LBEAT_PAYLOAD_W'($past(
-      cellin_demap_beat.payload, STAGES
-  )))
+    settled && queue_push && queue_push_beat.kind != LBEAT_LLRS |->
+        queue_push_beat.payload == LBEAT_PAYLOAD_W'(oldest.beat.payload))
   else $error("demap changed the payload of a header, table or abort beat");
 
   // output handshake

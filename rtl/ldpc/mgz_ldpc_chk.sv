@@ -174,10 +174,10 @@ module mgz_ldpc_chk
       seq_ldpc_issue.layer_first && (seq_ldpc_issue.quarter == '0);
   assign iter_converged = ldpc_seq_wb_valid && ldpc_seq_wb.iter_done && ldpc_seq_wb.converged;
   assign hd_end = ldpc_seq_wb_valid && ldpc_seq_wb.hd_done;
-  assign hd_end_converged = hd_end && (iter_results.size() != 0) && iter_results[0];
 
   // the write that lands now, as the order check above pops it
   always_comb begin
+    hd_end_converged = hd_end && (iter_results.size() != 0) && iter_results[0];
     landed_valid = app_wr_en && !seq_ldpc_squash && (in_flight.size() != 0);
     landed = landed_valid ? in_flight[0] : '{default: 0};
   end

@@ -36,6 +36,9 @@ module mgz_out_chk
     input logic [SUBSLOT_W-1:0] track_subslot_new
 );
 
+  localparam int unsigned STREAM_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
+
+  logic [STREAM_IDX_W-1:0] pop_stream;
   int unsigned aw_lens[$];
   int unsigned w_lens[$];
   int unsigned record_ends[$];
@@ -58,10 +61,11 @@ module mgz_out_chk
 
   // offers held until taken
   assign aw_offer = {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst};
-  assign w_offer  = {m_axi_wdata, m_axi_wlast, m_axi_wstrb};
-  assign aw_held  = m_axi_awvalid && aw_offer == aw_offer_q;
-  assign w_held   = m_axi_wvalid && w_offer == w_offer_q;
+  assign w_offer = {m_axi_wdata, m_axi_wlast, m_axi_wstrb};
+  assign aw_held = m_axi_awvalid && aw_offer == aw_offer_q;
+  assign w_held = m_axi_wvalid && w_offer == w_offer_q;
   assign bch_held = out_bch_req_valid && out_bch_req == bch_offer_q;
+  assign pop_stream = STREAM_IDX_W'(out_pool_pop_stream);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,7 +88,9 @@ module mgz_out_chk
   // nothing is offered or accepted in reset; a flop whose reset starts low
   // without an edge only takes its reset value at the first clock edge, so
   // that edge is skipped
-  bit clk_seen = 1'b0;
+  bit clk_seen;
+
+  initial clk_seen = 1'b0;
 
   always @(posedge clk) clk_seen <= 1'b1;
 
@@ -118,8 +124,8 @@ module mgz_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) bch_wait_q |-> bch_held);
   a_pop_ready_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_pool_pop_valid |-> pool_out_head_valid[out_pool_pop_stream] &&
-      !ring_full[out_pool_pop_stream]);
+    out_pool_pop_valid |-> 32'(out_pool_pop_stream) < STREAMS && pool_out_head_valid[pop_stream] &&
+      !ring_full[pop_stream]);
   a_complete_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_regs_complete));
 

@@ -9,7 +9,8 @@ module mgz_pool_chk
     localparam int unsigned SUBSLOTS = 4 * SLOTS,
     localparam int unsigned SUB_IDX_W = $clog2(SUBSLOTS),
     localparam int unsigned QPTR_W = $clog2(SUBSLOTS),
-    localparam int unsigned QCOUNT_W = $clog2(SUBSLOTS + 1)
+    localparam int unsigned QCOUNT_W = $clog2(SUBSLOTS + 1),
+    localparam int unsigned STREAM_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -127,6 +128,10 @@ module mgz_pool_chk
   logic [STREAM_W-1:0] seq_stream;
   logic [STREAM_W-1:0] bch_stream;
   logic [STREAM_W-1:0] out_stream;
+  logic [STREAM_IDX_W-1:0] seq_stream_idx;
+  logic [STREAM_IDX_W-1:0] bch_stream_idx;
+  logic [STREAM_IDX_W-1:0] out_stream_idx;
+  logic [STREAM_IDX_W-1:0] pop_stream_idx;
   logic seq_in_order;
   logic bch_in_order;
   logic out_in_order;
@@ -280,7 +285,8 @@ module mgz_pool_chk
     bch_pool_result_valid |-> result_state == DECODED);
   a_pop_corrected :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_pool_pop_valid |-> pool_out_head_valid[out_pool_pop_stream] && pop_state == CORRECTED);
+    out_pool_pop_valid |-> 32'(out_pool_pop_stream) < STREAMS && pool_out_head_valid[pop_stream_idx]
+      && pop_state == CORRECTED);
   a_free_draining :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_pool_free_valid |-> free_state == DRAINING);
@@ -336,7 +342,9 @@ module mgz_pool_chk
   // nothing is offered or accepted in reset
   // a flop whose asynchronous reset starts low without an edge only takes its
   // reset value at the first clock edge, so that edge is skipped
-  bit clk_seen = 1'b0;
+  bit clk_seen;
+
+  initial clk_seen = 1'b0;
 
   always @(posedge clk) clk_seen <= 1'b1;
 
@@ -358,12 +366,19 @@ module mgz_pool_chk
   assign seq_stream = pool_seq_frame.frame.stream;
   assign bch_stream = pool_bch_frame.frame.stream;
   assign out_stream = pool_out_head.frame.stream;
-  assign seq_step = pool_seq_frame.frame.index - seq_last_index[seq_stream];
-  assign seq_in_order = !seq_seen[seq_stream] || (seq_step != '0 && !seq_step[INDEX_W-1]);
-  assign bch_step = pool_bch_frame.frame.index - bch_last_index[bch_stream];
-  assign bch_in_order = !bch_seen[bch_stream] || (bch_step != '0 && !bch_step[INDEX_W-1]);
-  assign out_step = pool_out_head.frame.index - out_last_index[out_stream];
-  assign out_in_order = !out_seen[out_stream] || (out_step != '0 && !out_step[INDEX_W-1]);
+  assign seq_stream_idx = STREAM_IDX_W'(seq_stream);
+  assign bch_stream_idx = STREAM_IDX_W'(bch_stream);
+  assign out_stream_idx = STREAM_IDX_W'(out_stream);
+  assign pop_stream_idx = STREAM_IDX_W'(out_pool_pop_stream);
+  assign seq_step = pool_seq_frame.frame.index - seq_last_index[seq_stream_idx];
+  assign seq_in_order = 32'(seq_stream) < STREAMS
+      && (!seq_seen[seq_stream_idx] || (seq_step != '0 && !seq_step[INDEX_W-1]));
+  assign bch_step = pool_bch_frame.frame.index - bch_last_index[bch_stream_idx];
+  assign bch_in_order = 32'(bch_stream) < STREAMS
+      && (!bch_seen[bch_stream_idx] || (bch_step != '0 && !bch_step[INDEX_W-1]));
+  assign out_step = pool_out_head.frame.index - out_last_index[out_stream_idx];
+  assign out_in_order = 32'(out_stream) < STREAMS
+      && (!out_seen[out_stream_idx] || (out_step != '0 && !out_step[INDEX_W-1]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,16 +387,16 @@ module mgz_pool_chk
       out_seen <= '0;
     end else begin
       if (pool_seq_valid && seq_pool_ready) begin
-        seq_seen[seq_stream] <= 1'b1;
-        seq_last_index[seq_stream] <= pool_seq_frame.frame.index;
+        seq_seen[seq_stream_idx] <= 1'b1;
+        seq_last_index[seq_stream_idx] <= pool_seq_frame.frame.index;
       end
       if (pool_bch_valid && bch_pool_ready) begin
-        bch_seen[bch_stream] <= 1'b1;
-        bch_last_index[bch_stream] <= pool_bch_frame.frame.index;
+        bch_seen[bch_stream_idx] <= 1'b1;
+        bch_last_index[bch_stream_idx] <= pool_bch_frame.frame.index;
       end
       if (out_pool_pop_valid) begin
-        out_seen[out_stream] <= 1'b1;
-        out_last_index[out_stream] <= pool_out_head.frame.index;
+        out_seen[out_stream_idx] <= 1'b1;
+        out_last_index[out_stream_idx] <= pool_out_head.frame.index;
       end
     end
   end

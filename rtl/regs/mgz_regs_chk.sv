@@ -63,7 +63,9 @@ module mgz_regs_chk
   /* verilator lint_off SYNCASYNCNET */
   // a flop whose reset starts low without an edge only takes its reset value
   // at the first clock edge, so that edge is skipped
-  bit clk_seen = 1'b0;
+  bit clk_seen;
+
+  initial clk_seen = 1'b0;
 
   always @(posedge clk) clk_seen <= 1'b1;
 

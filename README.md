@@ -32,7 +32,7 @@ ASAP7 with a 225 MHz satellite port clock.
 ## Use
 
 ```
-make lint      # Verible format check, Verilator -Wall and slang on both builds
+make lint      # Verible format check, Verilator -Wall and slang on both builds and their checkers
 make format    # format every SystemVerilog file with rtl/lint/verible_format.flags
 make test      # model self-tests, unit benches and top-level tests
 make elab      # synthesis-tool check for latches, loops and undriven nets
