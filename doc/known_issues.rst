@@ -97,12 +97,9 @@ Weaknesses
 
 These do not fail a test today.
 
-- ``make test-header`` compares the header with the testbench package, and
-  the register bench takes its named addresses, address functions and field
-  masks from that package. Its stream-context tests still give offsets,
-  masks and reset values as literals, so a drift there from the package is
-  not caught by that check. The top-level tests mostly read fields by bit
-  ranges typed into the code rather than by the package's masks.
+- Apart from the register tests, the top-level tests mostly read fields by
+  bit ranges typed into the code rather than by the testbench package's
+  masks, so ``make test-header`` does not cover those ranges.
 - ``make lint`` reads each build with its bound checkers, so a design signal
   that only a checker reads is not reported as unused. A second Verilator
   run of each build without the checkers would report it, at about the CPU

@@ -75,13 +75,16 @@ and strides. A define without a package counterpart fails, and so does a
 package parameter or ``*_reg`` function without one in the header (the AXI
 response codes excepted). Package names are the header's without ``MGZ_``,
 apart from the older ``REG_``, ``SC_``, ``ERRB_`` and ``SCTRL_`` names and
-four more that the script maps by name. The register bench takes its named
-addresses, address functions and field masks from the same package.
+four more that the script maps by name. The register unit bench and the
+top-level register tests take their addresses, stream-context offsets, field
+masks and reset values from the same package, so the comparison covers the
+values they check. The reset value of QUOTA (``SLOTS - 1``) depends on the
+build and is computed in the benches.
 
 ===================================  ==========================  =====================
 case                                 expected                    target
 ===================================  ==========================  =====================
-306 defines of the header (295       every value equal to the    ``make test-header``
+308 defines of the header (297       every value equal to the    ``make test-header``
 values, 10 address macros and the    package's, and no package
 include guard)                       definition left unmatched
 ===================================  ==========================  =====================

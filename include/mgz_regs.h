@@ -192,6 +192,8 @@
 #define MGZ_S_OUT_BASE_LO_MASK         0xFFFFF000u
 #define MGZ_S_BASE_HI_SHIFT            0u
 #define MGZ_S_BASE_HI_MASK             0x000000FFu
+#define MGZ_S_SIZE_SHIFT               0u
+#define MGZ_S_SIZE_MASK                0x0000FFFFu
 #define MGZ_S_INDEX_SHIFT              0u
 #define MGZ_S_INDEX_MASK               0x0000FFFFu
 

@@ -190,6 +190,8 @@ package tb_pkg;
   localparam logic [31:0] SC_OUT_BASE_LO_MASK = field_mask(31, 12);
   localparam int unsigned SC_BASE_HI_SHIFT = 0;
   localparam logic [31:0] SC_BASE_HI_MASK = field_mask(7, 0);
+  localparam int unsigned SC_SIZE_SHIFT = 0;
+  localparam logic [31:0] SC_SIZE_MASK = field_mask(15, 0);
   localparam int unsigned SC_INDEX_SHIFT = 0;
   localparam logic [31:0] SC_INDEX_MASK = field_mask(15, 0);
 

@@ -49,16 +49,17 @@ function automatic void stream_reset_values(ref reg_expect_t list[$]);
     entry.mask   = '1;
     list.push_back(entry);
   end
+  // idle, with the ring running
   entry.offset = SC_STATUS;
-  entry.value  = 32'h1;
-  entry.mask   = 32'h3;
+  entry.value  = SC_STATUS_IDLE_MASK;
+  entry.mask   = SC_STATUS_IDLE_MASK | SC_STATUS_RING_STOPPED_MASK;
   list.push_back(entry);
   entry.offset = SC_NOISE_SCALE;
-  entry.value  = 32'h0100;
+  entry.value  = SC_NOISE_SCALE_RESET;
   entry.mask   = '1;
   list.push_back(entry);
   entry.offset = SC_ITER;
-  entry.value  = 32'h0A32;
+  entry.value  = SC_ITER_RESET;
   entry.mask   = '1;
   list.push_back(entry);
   entry.offset = SC_QUOTA;
@@ -66,7 +67,7 @@ function automatic void stream_reset_values(ref reg_expect_t list[$]);
   entry.mask   = '1;
   list.push_back(entry);
   entry.offset = SC_IRQ_COAL;
-  entry.value  = 32'h1;
+  entry.value  = SC_IRQ_COAL_RESET;
   entry.mask   = '1;
   list.push_back(entry);
 endfunction
@@ -75,7 +76,7 @@ task automatic check_global_reset_values();
   u_axil.reg_check(REG_ID, ID_VALUE);
   u_axil.reg_check(REG_BUILD, build_word());
   u_axil.reg_check(REG_CTRL, 0);
-  u_axil.reg_check(REG_STATUS, 32'h1, 32'h3);
+  u_axil.reg_check(REG_STATUS, STATUS_IDLE_MASK, STATUS_IDLE_MASK | STATUS_SAT_RESET_MASK);
   u_axil.reg_check(REG_ERR_CAUSE, 0);
   u_axil.reg_check(REG_ERR_ENABLE, 0);
   u_axil.reg_check(REG_REFUSED_WRITES, 0);
@@ -138,34 +139,39 @@ task automatic test_regs_access();
   power_on_reset();
 
   // global read-write registers; ENABLE stays 0 so nothing is admitted
-  check_rw(REG_CTRL, 32'h1, 0);
-  check_rw(REG_ERR_ENABLE, 32'h7F, 0);
-  check_rw(REG_SAT_GAP_TIMEOUT, 32'h00FF_FFFF, 0);
-  check_rw(REG_RB_SELECT, 32'h010F_FFFF, 0);
+  check_rw(REG_CTRL, CTRL_ENABLE_MASK, 0);
+  check_rw(REG_ERR_ENABLE, ERR_ALL_MASK, 0);
+  check_rw(REG_SAT_GAP_TIMEOUT, SAT_GAP_TIMEOUT_MASK, 0);
+  check_rw(REG_RB_SELECT,
+           RB_SELECT_WORD_MASK | RB_SELECT_GROUP_MASK | RB_SELECT_SUBSLOT_MASK | RB_SELECT_HD_MASK,
+           0);
 
   // stream contexts, control last and left disabled
   for (int unsigned s = 0; s < STREAMS; s++) begin
-    check_rw(stream_reg(s, SC_DESC_BASE_LO), 32'hFFFF_FFE0, 0);
-    check_rw(stream_reg(s, SC_DESC_BASE_HI), 32'hFF, 0);
-    check_rw(stream_reg(s, SC_DESC_SIZE), 32'hFFFF, 0);
-    check_rw(stream_reg(s, SC_DESC_WR), 32'hFFFF, 0);
-    check_rw(stream_reg(s, SC_OUT_BASE_LO), 32'hFFFF_F000, 0);
-    check_rw(stream_reg(s, SC_OUT_BASE_HI), 32'hFF, 0);
-    check_rw(stream_reg(s, SC_OUT_SIZE), 32'hFFFF, 0);
-    check_rw(stream_reg(s, SC_OUT_RD), 32'hFFFF, 0);
-    check_rw(stream_reg(s, SC_NOISE_SCALE), 32'hFFFF, 32'h0100);
-    check_rw(stream_reg(s, SC_ITER), 32'hFFFF, 32'h0A32);
-    check_rw(stream_reg(s, SC_QUOTA), 32'h7, SLOTS - 1);
-    check_rw(stream_reg(s, SC_IRQ_COAL), 32'hFFFF_FFFF, 32'h1);
-    check_rw(stream_reg(s, SC_CTRL), 32'hF, 0);
+    check_rw(stream_reg(s, SC_DESC_BASE_LO), SC_DESC_BASE_LO_MASK, 0);
+    check_rw(stream_reg(s, SC_DESC_BASE_HI), SC_BASE_HI_MASK, 0);
+    check_rw(stream_reg(s, SC_DESC_SIZE), SC_SIZE_MASK, 0);
+    check_rw(stream_reg(s, SC_DESC_WR), SC_INDEX_MASK, 0);
+    check_rw(stream_reg(s, SC_OUT_BASE_LO), SC_OUT_BASE_LO_MASK, 0);
+    check_rw(stream_reg(s, SC_OUT_BASE_HI), SC_BASE_HI_MASK, 0);
+    check_rw(stream_reg(s, SC_OUT_SIZE), SC_SIZE_MASK, 0);
+    check_rw(stream_reg(s, SC_OUT_RD), SC_INDEX_MASK, 0);
+    check_rw(stream_reg(s, SC_NOISE_SCALE), SC_NOISE_SCALE_MASK, SC_NOISE_SCALE_RESET);
+    check_rw(stream_reg(s, SC_ITER), SC_ITER_CAP_MASK | SC_ITER_BUDGET_MASK, SC_ITER_RESET);
+    check_rw(stream_reg(s, SC_QUOTA), SC_QUOTA_MASK, SLOTS - 1);
+    check_rw(stream_reg(s, SC_IRQ_COAL), SC_IRQ_COAL_COUNT_MASK | SC_IRQ_COAL_TIMEOUT_MASK,
+             SC_IRQ_COAL_RESET);
+    check_rw(stream_reg(s, SC_CTRL), SCTRL_ENABLE | SCTRL_SATELLITE | SCTRL_BYPASS | SCTRL_PAUSE,
+             0);
     u_axil.reg_check(stream_reg(s, SC_IRQ_STATUS), 0);
-    u_axil.reg_write(stream_reg(s, SC_IRQ_STATUS), 32'h1);
+    u_axil.reg_write(stream_reg(s, SC_IRQ_STATUS), SC_IRQ_STATUS_PENDING_MASK);
     u_axil.reg_check(stream_reg(s, SC_IRQ_STATUS), 0);
   end
 
   // MODCOD map
-  check_rw(modcod_reg(0), 32'h8000_1F1F, 0);
-  check_rw(modcod_reg(127), 32'h8000_1F1F, 0);
+  check_rw(modcod_reg(0), MODCOD_CODE_SLOT_MASK | MODCOD_TABLE_SET_MASK | MODCOD_VALID_MASK, 0);
+  check_rw(modcod_reg(MODCOD_ENTRIES - 1),
+           MODCOD_CODE_SLOT_MASK | MODCOD_TABLE_SET_MASK | MODCOD_VALID_MASK, 0);
 
   // partial strobes and unmapped addresses
   u_axil.reg_write_raw(REG_SAT_GAP_TIMEOUT, 32'h0000_1234, 4'b0011, resp);
@@ -362,7 +368,7 @@ task automatic test_reset_core_access();
     u_axil.reg_check(REG_SAT_GAP_TIMEOUT, 32'h0000_0100 + round);
     u_axil.reg_check(stream_reg(0, SC_ITER), 32'h0000_0A32);
     u_axil.reg_check(REG_CODE_ACTIVE, 0);
-    u_axil.reg_check(REG_STATUS, 32'h1, 32'h3);
+    u_axil.reg_check(REG_STATUS, STATUS_IDLE_MASK, STATUS_IDLE_MASK | STATUS_SAT_RESET_MASK);
     u_axil.reg_write(stream_reg(0, SC_ITER), 32'h0000_0505);
   end
 

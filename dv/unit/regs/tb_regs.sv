@@ -33,6 +33,15 @@ module tb_regs
   localparam logic [31:0] RB_SELECT_BITS = tb_pkg::RB_SELECT_WORD_MASK
       | tb_pkg::RB_SELECT_GROUP_MASK | tb_pkg::RB_SELECT_SUBSLOT_MASK | tb_pkg::RB_SELECT_HD_MASK;
 
+  localparam logic [31:0] SC_CTRL_BITS = tb_pkg::SCTRL_ENABLE | tb_pkg::SCTRL_SATELLITE
+      | tb_pkg::SCTRL_BYPASS | tb_pkg::SCTRL_PAUSE;
+  localparam logic [31:0] SC_ITER_BITS = tb_pkg::SC_ITER_CAP_MASK | tb_pkg::SC_ITER_BUDGET_MASK;
+  localparam logic [31:0] SC_IRQ_COAL_BITS = tb_pkg::SC_IRQ_COAL_COUNT_MASK
+      | tb_pkg::SC_IRQ_COAL_TIMEOUT_MASK;
+  localparam logic [31:0] MODCOD_BITS = tb_pkg::MODCOD_CODE_SLOT_MASK
+      | tb_pkg::MODCOD_TABLE_SET_MASK | tb_pkg::MODCOD_VALID_MASK;
+  localparam int unsigned SC_COUNTERS = 8 + tb_pkg::DROP_CAUSES;
+
   typedef struct {
     logic [8:0]  offset;
     logic [31:0] mask;
@@ -328,8 +337,52 @@ module tb_regs
           ));
   endtask
 
-  function automatic logic [19:0] stream_addr(int unsigned s, logic [8:0] offset);
-    return 20'(tb_pkg::stream_reg(s, 32'(offset)));
+  function automatic logic [19:0] stream_addr(int unsigned s, int unsigned offset);
+    return 20'(tb_pkg::stream_reg(s, offset));
+  endfunction
+
+  // statistics counters of a stream context, the drop counters last
+  function automatic int unsigned counter_offset(int unsigned counter);
+    int unsigned offsets[8] = '{
+        tb_pkg::SC_FRAMES_IN,
+        tb_pkg::SC_FRAMES_OUT,
+        tb_pkg::SC_ITERATIONS,
+        tb_pkg::SC_NONCONVERGED,
+        tb_pkg::SC_BCH_CORRECTED,
+        tb_pkg::SC_BCH_FAILED,
+        tb_pkg::SC_FRAME_ERRORS,
+        tb_pkg::SC_RECORDS_LOST
+    };
+    if (counter < 8) return offsets[counter];
+    return tb_pkg::sc_drops_reg(counter - 8);
+  endfunction
+
+  // a field of a register word
+  function automatic logic [31:0] field_of(logic [31:0] word, logic [31:0] mask,
+                                           int unsigned shift);
+    return (word & mask) >> shift;
+  endfunction
+
+  // the read-write registers of a stream context with the bits they hold
+  function automatic void stream_rw_regs(ref rw_reg_t regs[$]);
+    regs.push_back('{offset: 9'(tb_pkg::SC_DESC_BASE_LO), mask: tb_pkg::SC_DESC_BASE_LO_MASK,
+                   reset: 0});
+    regs.push_back('{offset: 9'(tb_pkg::SC_DESC_BASE_HI), mask: tb_pkg::SC_BASE_HI_MASK, reset: 0
+                   });
+    regs.push_back('{offset: 9'(tb_pkg::SC_DESC_SIZE), mask: tb_pkg::SC_SIZE_MASK, reset: 0});
+    regs.push_back('{offset: 9'(tb_pkg::SC_DESC_WR), mask: tb_pkg::SC_INDEX_MASK, reset: 0});
+    regs.push_back('{offset: 9'(tb_pkg::SC_OUT_BASE_LO), mask: tb_pkg::SC_OUT_BASE_LO_MASK,
+                   reset: 0});
+    regs.push_back('{offset: 9'(tb_pkg::SC_OUT_BASE_HI), mask: tb_pkg::SC_BASE_HI_MASK, reset: 0
+                   });
+    regs.push_back('{offset: 9'(tb_pkg::SC_OUT_SIZE), mask: tb_pkg::SC_SIZE_MASK, reset: 0});
+    regs.push_back('{offset: 9'(tb_pkg::SC_OUT_RD), mask: tb_pkg::SC_INDEX_MASK, reset: 0});
+    regs.push_back('{offset: 9'(tb_pkg::SC_NOISE_SCALE), mask: tb_pkg::SC_NOISE_SCALE_MASK,
+                   reset: tb_pkg::SC_NOISE_SCALE_RESET});
+    regs.push_back('{offset: 9'(tb_pkg::SC_ITER), mask: SC_ITER_BITS,
+                   reset: tb_pkg::SC_ITER_RESET});
+    regs.push_back('{offset: 9'(tb_pkg::SC_QUOTA), mask: tb_pkg::SC_QUOTA_MASK,
+                   reset: 32'(SLOTS - 1)});
   endfunction
 
   function automatic logic [19:0] header_addr(int unsigned slot, int unsigned bank,
@@ -423,6 +476,7 @@ module tb_regs
   // ---------------------------------------------------------------- tests
 
   task automatic test_reset_values();
+    rw_reg_t regs[$];
     begin_test("reset_values");
     read_expect(A_ID, ID_VALUE);
     read_expect(A_BUILD, {8'(CHIEN_PAR), 4'(SLOTS), 4'(STREAMS), 16'(LANES)});
@@ -439,31 +493,27 @@ module tb_regs
       read_expect(20'h00100 + 20'(4 * b), 0);
       read_expect(20'h00200 + 20'(4 * b), 0);
     end
-    for (int unsigned m = 0; m < 128; m += 13) read_expect(20'h00400 + 20'(4 * m), 0);
+    for (int unsigned m = 0; m < 128; m += 13) read_expect(20'(tb_pkg::modcod_reg(m)), 0);
     for (int unsigned slot = 0; slot < 32; slot += 5) begin
       for (int unsigned w = 0; w < 8; w++) read_expect(header_addr(slot, slot % 2, w), 0);
     end
+    stream_rw_regs(regs);
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      read_expect(stream_addr(s, 9'h000), 0);
-      read_expect(stream_addr(s, 9'h010), 0);
-      read_expect(stream_addr(s, 9'h014), 0);
-      read_expect(stream_addr(s, 9'h018), 0);
-      read_expect(stream_addr(s, 9'h01C), 0);
-      read_expect(stream_addr(s, 9'h020), 0);
-      read_expect(stream_addr(s, 9'h030), 0);
-      read_expect(stream_addr(s, 9'h034), 0);
-      read_expect(stream_addr(s, 9'h038), 0);
-      read_expect(stream_addr(s, 9'h03C), 0);
-      read_expect(stream_addr(s, 9'h040), 0);
-      read_expect(stream_addr(s, 9'h050), 32'h0100);
-      read_expect(stream_addr(s, 9'h054), 32'h0A32);
-      read_expect(stream_addr(s, 9'h058), 32'(SLOTS - 1));
-      read_expect(stream_addr(s, 9'h060), 32'h1);
-      read_expect(stream_addr(s, 9'h064), 0);
-      read_expect(stream_addr(s, 9'h068), 0);
-      for (int unsigned c = 0; c < 17; c++) read_expect(stream_addr(s, 9'h100 + 9'(4 * c)), 0);
-      check(stream_cfg[s].sat_noise_scale == 16'h0100, "cfg noise scale reset");
-      check(stream_cfg[s].iter_cap == 8'd50 && stream_cfg[s].iter_budget == 8'd10,
+      read_expect(stream_addr(s, tb_pkg::SC_CTRL), 0);
+      foreach (regs[i]) read_expect(stream_addr(s, regs[i].offset), regs[i].reset);
+      read_expect(stream_addr(s, tb_pkg::SC_DESC_RD), 0);
+      read_expect(stream_addr(s, tb_pkg::SC_OUT_WR), 0);
+      read_expect(stream_addr(s, tb_pkg::SC_IRQ_COAL), tb_pkg::SC_IRQ_COAL_RESET);
+      read_expect(stream_addr(s, tb_pkg::SC_IRQ_STATUS), 0);
+      read_expect(stream_addr(s, tb_pkg::SC_NEXT_INDEX), 0);
+      for (int unsigned c = 0; c < SC_COUNTERS; c++)
+      read_expect(stream_addr(s, counter_offset(c)), 0);
+      check(stream_cfg[s].sat_noise_scale == 16'(tb_pkg::SC_NOISE_SCALE_RESET),
+            "cfg noise scale reset");
+      check(stream_cfg[s].iter_cap == 8'(field_of(
+            tb_pkg::SC_ITER_RESET, tb_pkg::SC_ITER_CAP_MASK, tb_pkg::SC_ITER_CAP_SHIFT
+            )) && stream_cfg[s].iter_budget == 8'(field_of(
+            tb_pkg::SC_ITER_RESET, tb_pkg::SC_ITER_BUDGET_MASK, tb_pkg::SC_ITER_BUDGET_SHIFT)),
             "cfg iteration reset");
       check(stream_cfg[s].slot_quota == QUOTA_W'(SLOTS - 1), "cfg quota reset");
       check(!stream_cfg[s].enable && !stream_cfg[s].flush, "cfg enable reset");
@@ -515,20 +565,12 @@ module tb_regs
     rw_reg_t regs[$];
     logic [31:0] value;
     logic [31:0] written[STREAMS][9'h1FF:0];
+    logic [31:0] ctrl;
     begin_test("stream_rw");
-    regs.push_back('{offset: 9'h000, mask: 32'h0000_000F, reset: 0});
-    regs.push_back('{offset: 9'h010, mask: 32'hFFFF_FFE0, reset: 0});
-    regs.push_back('{offset: 9'h014, mask: 32'h0000_00FF, reset: 0});
-    regs.push_back('{offset: 9'h018, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h01C, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h030, mask: 32'hFFFF_F000, reset: 0});
-    regs.push_back('{offset: 9'h034, mask: 32'h0000_00FF, reset: 0});
-    regs.push_back('{offset: 9'h038, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h040, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h050, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h054, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h058, mask: 32'h0000_0007, reset: 0});
-    regs.push_back('{offset: 9'h060, mask: 32'hFFFF_FFFF, reset: 0});
+    regs.push_back('{offset: 9'(tb_pkg::SC_CTRL), mask: SC_CTRL_BITS, reset: 0});
+    stream_rw_regs(regs);
+    regs.push_back('{offset: 9'(tb_pkg::SC_IRQ_COAL), mask: SC_IRQ_COAL_BITS,
+                   reset: tb_pkg::SC_IRQ_COAL_RESET});
     for (int unsigned s = 0; s < STREAMS; s++) begin
       foreach (regs[i]) begin
         for (int k = 0; k < 3; k++) begin
@@ -542,28 +584,49 @@ module tb_regs
     // every stream keeps its own values
     for (int unsigned s = 0; s < STREAMS; s++) begin
       foreach (regs[i]) read_expect(stream_addr(s, regs[i].offset), written[s][regs[i].offset]);
-      check(stream_cfg[s].enable == written[s][9'h000][0], "cfg enable");
-      check(stream_cfg[s].source == mgz_lane_e'(written[s][9'h000][1]), "cfg source");
-      check(stream_cfg[s].bypass == written[s][9'h000][2], "cfg bypass");
-      check(stream_cfg[s].pause == written[s][9'h000][3], "cfg pause");
-      check(stream_cfg[s].desc_ring_base == {written[s][9'h014][7:0], written[s][9'h010]},
-            "cfg descriptor ring base");
-      check(stream_cfg[s].desc_ring_size == written[s][9'h018][15:0], "cfg descriptor ring size");
-      check(stream_cfg[s].desc_wr_index == written[s][9'h01C][15:0], "cfg descriptor write index");
-      check(stream_cfg[s].out_ring_base == {written[s][9'h034][7:0], written[s][9'h030]},
-            "cfg output ring base");
-      check(stream_cfg[s].out_ring_size == written[s][9'h038][15:0], "cfg output ring size");
-      check(stream_cfg[s].out_rd_index == written[s][9'h040][15:0], "cfg output read index");
-      check(stream_cfg[s].sat_noise_scale == written[s][9'h050][15:0], "cfg noise scale");
-      check(stream_cfg[s].iter_cap == written[s][9'h054][7:0], "cfg cap");
-      check(stream_cfg[s].iter_budget == written[s][9'h054][15:8], "cfg budget");
-      check(stream_cfg[s].slot_quota == written[s][9'h058][2:0], "cfg quota");
+      ctrl = written[s][tb_pkg::SC_CTRL];
+      check(stream_cfg[s].enable == |(ctrl & tb_pkg::SCTRL_ENABLE), "cfg enable");
+      check(stream_cfg[s].source == mgz_lane_e'(|(ctrl & tb_pkg::SCTRL_SATELLITE)), "cfg source");
+      check(stream_cfg[s].bypass == |(ctrl & tb_pkg::SCTRL_BYPASS), "cfg bypass");
+      check(stream_cfg[s].pause == |(ctrl & tb_pkg::SCTRL_PAUSE), "cfg pause");
+      check(stream_cfg[s].desc_ring_base == {8'(field_of(
+            written[s][tb_pkg::SC_DESC_BASE_HI], tb_pkg::SC_BASE_HI_MASK, tb_pkg::SC_BASE_HI_SHIFT
+            )), written[s][tb_pkg::SC_DESC_BASE_LO]}, "cfg descriptor ring base");
+      check(stream_cfg[s].desc_ring_size == 16'(field_of(
+            written[s][tb_pkg::SC_DESC_SIZE], tb_pkg::SC_SIZE_MASK, tb_pkg::SC_SIZE_SHIFT)),
+            "cfg descriptor ring size");
+      check(stream_cfg[s].desc_wr_index == 16'(field_of(
+            written[s][tb_pkg::SC_DESC_WR], tb_pkg::SC_INDEX_MASK, tb_pkg::SC_INDEX_SHIFT)),
+            "cfg descriptor write index");
+      check(stream_cfg[s].out_ring_base == {8'(field_of(
+            written[s][tb_pkg::SC_OUT_BASE_HI], tb_pkg::SC_BASE_HI_MASK, tb_pkg::SC_BASE_HI_SHIFT
+            )), written[s][tb_pkg::SC_OUT_BASE_LO]}, "cfg output ring base");
+      check(stream_cfg[s].out_ring_size == 16'(field_of(
+            written[s][tb_pkg::SC_OUT_SIZE], tb_pkg::SC_SIZE_MASK, tb_pkg::SC_SIZE_SHIFT)),
+            "cfg output ring size");
+      check(stream_cfg[s].out_rd_index == 16'(field_of(
+            written[s][tb_pkg::SC_OUT_RD], tb_pkg::SC_INDEX_MASK, tb_pkg::SC_INDEX_SHIFT)),
+            "cfg output read index");
+      check(stream_cfg[s].sat_noise_scale == 16'(field_of(
+            written[s][tb_pkg::SC_NOISE_SCALE],
+            tb_pkg::SC_NOISE_SCALE_MASK,
+            tb_pkg::SC_NOISE_SCALE_SHIFT
+            )), "cfg noise scale");
+      check(stream_cfg[s].iter_cap == 8'(field_of(
+            written[s][tb_pkg::SC_ITER], tb_pkg::SC_ITER_CAP_MASK, tb_pkg::SC_ITER_CAP_SHIFT)),
+            "cfg cap");
+      check(stream_cfg[s].iter_budget == 8'(field_of(
+            written[s][tb_pkg::SC_ITER], tb_pkg::SC_ITER_BUDGET_MASK, tb_pkg::SC_ITER_BUDGET_SHIFT
+            )), "cfg budget");
+      check(stream_cfg[s].slot_quota == QUOTA_W'(field_of(
+            written[s][tb_pkg::SC_QUOTA], tb_pkg::SC_QUOTA_MASK, tb_pkg::SC_QUOTA_SHIFT)),
+            "cfg quota");
       check(!stream_cfg[s].flush, "cfg flush idle");
     end
     // back to reset values for the later tests
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      write_ok(stream_addr(s, 9'h000), 0);
-      write_ok(stream_addr(s, 9'h060), 1);
+      write_ok(stream_addr(s, tb_pkg::SC_CTRL), 0);
+      write_ok(stream_addr(s, tb_pkg::SC_IRQ_COAL), tb_pkg::SC_IRQ_COAL_RESET);
     end
     end_test();
   endtask
@@ -582,11 +645,11 @@ module tb_regs
       end
       begin
         for (int unsigned s = 0; s < STREAMS; s++) begin
-          write_ok(stream_addr(s, 9'h004), 32'h1);
-          write_ok(stream_addr(s, 9'h004), 32'h0);
+          write_ok(stream_addr(s, tb_pkg::SC_FLUSH), tb_pkg::SC_FLUSH_FLUSH_MASK);
+          write_ok(stream_addr(s, tb_pkg::SC_FLUSH), 32'h0);
         end
-        write_ok(stream_addr(0, 9'h004), 32'h1);
-        read_expect(stream_addr(0, 9'h004), 0);
+        write_ok(stream_addr(0, tb_pkg::SC_FLUSH), tb_pkg::SC_FLUSH_FLUSH_MASK);
+        read_expect(stream_addr(0, tb_pkg::SC_FLUSH), 0);
         repeat (4) @(negedge clk);
         watching = 1'b0;
       end
@@ -617,14 +680,15 @@ module tb_regs
         20'h08000,
         20'h0FFFC,
         20'h20000,
-        20'hFFFFC,
-        20'h0100C,
-        20'h01024,
-        20'h0106C,
-        20'h01144,
-        20'h011FC
+        20'hFFFFC
     };
-    if (STREAMS < 8) unmapped.push_back(stream_addr(STREAMS, 9'h000));
+    // the words after each group of stream 0's context, and its last word
+    unmapped.push_back(stream_addr(0, tb_pkg::SC_STATUS + 4));
+    unmapped.push_back(stream_addr(0, tb_pkg::SC_DESC_RD + 4));
+    unmapped.push_back(stream_addr(0, tb_pkg::SC_NEXT_INDEX + 4));
+    unmapped.push_back(stream_addr(0, tb_pkg::sc_drops_reg(tb_pkg::DROP_CAUSES)));
+    unmapped.push_back(stream_addr(1, 0) - 4);
+    if (STREAMS < 8) unmapped.push_back(stream_addr(STREAMS, tb_pkg::SC_CTRL));
     foreach (unmapped[i]) begin
       reg_read(unmapped[i], data, resp);
       check(resp == DECERR && data == 0, $sformatf(
@@ -637,10 +701,10 @@ module tb_regs
     reg_write_strb(A_CTRL, 32'h1, 4'b0001, resp);
     check(resp == DECERR, "partial strobe write");
     read_expect(A_CTRL, 0);
-    reg_read(stream_addr(0, 9'h018), data, resp);
-    reg_write_strb(stream_addr(0, 9'h018), ~data, 4'b0011, resp);
+    reg_read(stream_addr(0, tb_pkg::SC_DESC_SIZE), data, resp);
+    reg_write_strb(stream_addr(0, tb_pkg::SC_DESC_SIZE), ~data, 4'b0011, resp);
     check(resp == DECERR, "partial strobe stream write");
-    read_expect(stream_addr(0, 9'h018), data);
+    read_expect(stream_addr(0, tb_pkg::SC_DESC_SIZE), data);
     reg_write_strb(header_addr(3, 1, 1), 32'h1234, 4'b1110, resp);
     check(resp == DECERR, "partial strobe header write");
     read_expect(header_addr(3, 1, 1), 0);
@@ -652,10 +716,10 @@ module tb_regs
     begin_test("modcod_map");
     for (int unsigned m = 0; m < 128; m++) begin
       values[m] = $urandom;
-      write_ok(20'h00400 + 20'(4 * m), values[m]);
+      write_ok(20'(tb_pkg::modcod_reg(m)), values[m]);
     end
     for (int unsigned m = 0; m < 128; m++) begin
-      read_expect(20'h00400 + 20'(4 * m), values[m] & 32'h8000_1F1F);
+      read_expect(20'(tb_pkg::modcod_reg(m)), values[m] & MODCOD_BITS);
       @(negedge clk);
       modcod = MODCOD_W'(m);
       settle();
@@ -996,7 +1060,7 @@ module tb_regs
   task automatic test_statistics();
     int unsigned s;
     int unsigned t;
-    logic [31:0] expected[17];
+    logic [31:0] expected[SC_COUNTERS];
     int unsigned admission_causes[5] = '{0, 1, 2, 3, 8};
     begin_test("statistics");
     s = STREAMS - 1;
@@ -1034,12 +1098,12 @@ module tb_regs
     out_evt = '0;
     expected[2] += 15;
     // two drops in one cycle, on one cause and on two causes
-    for (int unsigned cause = 0; cause < 9; cause++) begin
+    for (int unsigned cause = 0; cause < tb_pkg::DROP_CAUSES; cause++) begin
       @(negedge clk);
       cellin_evt[0] = evt(EVT_DROP, s, 0, mgz_drop_e'(cause));
       cellin_evt[1] = evt(EVT_DROP, s, 0, mgz_drop_e'(cause));
       @(negedge clk);
-      cellin_evt[1] = evt(EVT_DROP, s, 0, mgz_drop_e'((cause + 1) % 9));
+      cellin_evt[1] = evt(EVT_DROP, s, 0, mgz_drop_e'((cause + 1) % tb_pkg::DROP_CAUSES));
       cellin_evt[0] = '0;
       @(negedge clk);
       cellin_evt = '0;
@@ -1050,7 +1114,7 @@ module tb_regs
       end
       cellin_evt = '0;
       expected[8+cause] += 2 + cause;
-      expected[8+(cause+1)%9] += 1;
+      expected[8+(cause+1)%tb_pkg::DROP_CAUSES] += 1;
     end
     // index spent by drops before admission (no slot, quota, unmapped, paused, disabled)
     // the remaining kinds
@@ -1070,7 +1134,7 @@ module tb_regs
     expected[7] += 1;
     // a counter read in the cycles of its increments loses nothing
     fork
-      read_expect(stream_addr(s, 9'h100), expected[0]);
+      read_expect(stream_addr(s, counter_offset(0)), expected[0]);
       begin
         repeat (2) @(negedge clk);
         for (int i = 0; i < 12; i++) begin
@@ -1082,10 +1146,10 @@ module tb_regs
     join
     expected[0] += 12;
     repeat (4) @(negedge clk);
-    for (int unsigned c = 0; c < 17; c++)
-      read_expect(stream_addr(s, 9'h100 + 9'(4 * c)), expected[c]);
-    for (int unsigned c = 0; c < 17; c++) begin
-      read_expect(stream_addr(t, 9'h100 + 9'(4 * c)), (c == 2) ? 6 : 0);
+    for (int unsigned c = 0; c < SC_COUNTERS; c++)
+      read_expect(stream_addr(s, counter_offset(c)), expected[c]);
+    for (int unsigned c = 0; c < SC_COUNTERS; c++) begin
+      read_expect(stream_addr(t, counter_offset(c)), (c == 2) ? 6 : 0);
     end
     end_test();
   endtask
@@ -1156,18 +1220,18 @@ module tb_regs
     int unsigned raised;
     begin_test("irq_coalescing");
     s = STREAMS / 2;
-    write_ok(stream_addr(s, 9'h060), 32'h0000_0003);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_COAL), 3 << tb_pkg::SC_IRQ_COAL_COUNT_SHIFT);
     complete(s);
     complete(s);
     repeat (4) @(negedge clk);
     check(!irq_stream[s], "pending before the count is reached");
-    read_expect(stream_addr(s, 9'h064), 0);
+    read_expect(stream_addr(s, tb_pkg::SC_IRQ_STATUS), 0);
     complete(s);
     repeat (4) @(negedge clk);
     check(irq_stream[s], "pending at the count");
     check(irq_stream == (STREAMS'(1) << s), "only the completing stream raises");
-    read_expect(stream_addr(s, 9'h064), 1);
-    write_ok(stream_addr(s, 9'h064), 1);
+    read_expect(stream_addr(s, tb_pkg::SC_IRQ_STATUS), tb_pkg::SC_IRQ_STATUS_PENDING_MASK);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_STATUS), tb_pkg::SC_IRQ_STATUS_PENDING_MASK);
     check(!irq_stream[s], "cleared by writing 1");
     // the count restarts after a clear
     complete(s);
@@ -1177,9 +1241,10 @@ module tb_regs
     complete(s);
     repeat (4) @(negedge clk);
     check(irq_stream[s], "pending after three more");
-    write_ok(stream_addr(s, 9'h064), 1);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_STATUS), tb_pkg::SC_IRQ_STATUS_PENDING_MASK);
     // timeout after the first completion
-    write_ok(stream_addr(s, 9'h060), {24'd40, 8'd10});
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_COAL),
+             (40 << tb_pkg::SC_IRQ_COAL_TIMEOUT_SHIFT) | (10 << tb_pkg::SC_IRQ_COAL_COUNT_SHIFT));
     complete(s);
     first  = cycle;
     raised = 0;
@@ -1190,18 +1255,18 @@ module tb_regs
     check(raised != 0, "timeout raises pending");
     check(raised >= first + 40 && raised <= first + 44, $sformatf(
           "timeout after %0d cycles, expected 40", raised - first));
-    write_ok(stream_addr(s, 9'h064), 1);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_STATUS), tb_pkg::SC_IRQ_STATUS_PENDING_MASK);
     repeat (60) @(negedge clk);
     check(!irq_stream[s], "no timeout without a completion");
     // a count of 0 acts as 1
-    write_ok(stream_addr(s, 9'h060), 32'h0);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_COAL), 32'h0);
     complete(s);
     repeat (4) @(negedge clk);
     check(irq_stream[s], "count 0 acts as 1");
-    write_ok(stream_addr(s, 9'h064), 1);
-    write_ok(stream_addr(s, 9'h064), 0);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_STATUS), tb_pkg::SC_IRQ_STATUS_PENDING_MASK);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_STATUS), 0);
     check(!irq_stream[s], "writing 0 leaves it clear");
-    write_ok(stream_addr(s, 9'h060), 32'h1);
+    write_ok(stream_addr(s, tb_pkg::SC_IRQ_COAL), tb_pkg::SC_IRQ_COAL_RESET);
     end_test();
   endtask
 
@@ -1241,10 +1306,12 @@ module tb_regs
       pool_busy[s] = (s % 3 == 2);
     end
     for (int unsigned s = 0; s < STREAMS; s++) begin
-      read_expect(stream_addr(s, 9'h020), 32'(16'(16'h1111 * s + 3)));
-      read_expect(stream_addr(s, 9'h068), 32'(16'(16'h0707 * s + 5)));
-      read_expect(stream_addr(s, 9'h03C), 32'(16'(16'h0101 * s + 9)));
-      read_expect(stream_addr(s, 9'h008), {30'b0, s[0], s % 3 == 0});
+      read_expect(stream_addr(s, tb_pkg::SC_DESC_RD), 32'(16'(16'h1111 * s + 3)));
+      read_expect(stream_addr(s, tb_pkg::SC_NEXT_INDEX), 32'(16'(16'h0707 * s + 5)));
+      read_expect(stream_addr(s, tb_pkg::SC_OUT_WR), 32'(16'(16'h0101 * s + 9)));
+      read_expect(stream_addr(s, tb_pkg::SC_STATUS),
+                  (32'(s[0]) << tb_pkg::SC_STATUS_RING_STOPPED_SHIFT)
+                  | (32'(s % 3 == 0) << tb_pkg::SC_STATUS_IDLE_SHIFT));
     end
     @(negedge clk);
     ring_error  = '0;
@@ -1277,11 +1344,11 @@ module tb_regs
     logic [ 1:0] rresp_seen;
     logic [ 1:0] bresp_seen;
     begin_test("write_before_read");
-    write_ok(stream_addr(0, 9'h018), 32'h1111);
+    write_ok(stream_addr(0, tb_pkg::SC_DESC_SIZE), 32'h1111);
     for (int k = 0; k < 4; k++) begin
       fork
-        reg_write(stream_addr(0, 9'h018), 32'(16'h2222 + k), bresp_seen);
-        reg_read(stream_addr(0, 9'h018), data, rresp_seen);
+        reg_write(stream_addr(0, tb_pkg::SC_DESC_SIZE), 32'(16'h2222 + k), bresp_seen);
+        reg_read(stream_addr(0, tb_pkg::SC_DESC_SIZE), data, rresp_seen);
       join
       check(bresp_seen == OKAY && rresp_seen == OKAY, "responses");
       check(data == 32'(16'h2222 + k), $sformatf("read after simultaneous write: 0x%08h", data));
@@ -1300,17 +1367,7 @@ module tb_regs
     logic [1:0] resp;
     int unsigned pick;
     begin_test("random_access");
-    regs.push_back('{offset: 9'h010, mask: 32'hFFFF_FFE0, reset: 0});
-    regs.push_back('{offset: 9'h014, mask: 32'h0000_00FF, reset: 0});
-    regs.push_back('{offset: 9'h018, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h01C, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h030, mask: 32'hFFFF_F000, reset: 0});
-    regs.push_back('{offset: 9'h034, mask: 32'h0000_00FF, reset: 0});
-    regs.push_back('{offset: 9'h038, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h040, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h050, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h054, mask: 32'h0000_FFFF, reset: 0});
-    regs.push_back('{offset: 9'h058, mask: 32'h0000_0007, reset: 0});
+    stream_rw_regs(regs);
     for (int unsigned s = 0; s < STREAMS; s++) begin
       foreach (regs[i]) begin
         addr = stream_addr(s, regs[i].offset);
@@ -1320,14 +1377,14 @@ module tb_regs
       end
     end
     for (int unsigned m = 0; m < 128; m += 9) begin
-      addr = 20'h00400 + 20'(4 * m);
+      addr = 20'(tb_pkg::modcod_reg(m));
       reg_read(addr, data, resp);
       model[addr] = data;
-      mask[addr]  = 32'h8000_1F1F;
+      mask[addr]  = MODCOD_BITS;
     end
     addr = A_SAT_GAP;
     model[addr] = 0;
-    mask[addr] = 32'h00FF_FFFF;
+    mask[addr] = tb_pkg::SAT_GAP_TIMEOUT_MASK;
     write_ok(addr, 0);
     for (int n = 0; n < 600; n++) begin
       pick = $urandom_range(99);
@@ -1371,7 +1428,7 @@ module tb_regs
     bit seen_ready;
     begin_test("reset_in_access");
     write_ok(A_CTRL, 1);
-    write_ok(stream_addr(1, 9'h054), 32'h0505);
+    write_ok(stream_addr(1, tb_pkg::SC_ITER), 32'h0505);
     rb_hold = 1'b1;
     @(negedge clk);
     araddr  = A_RB_DATA;
@@ -1422,7 +1479,7 @@ module tb_regs
     bready = 1'b0;
     read_expect(A_SAT_GAP, 32'h77);
     read_expect(A_CTRL, 0);
-    read_expect(stream_addr(1, 9'h054), 32'h0A32);
+    read_expect(stream_addr(1, tb_pkg::SC_ITER), tb_pkg::SC_ITER_RESET);
     read_expect(A_CODE_ACTIVE, 0);
     read_expect(header_addr(2, 1, 0), 0);
     // a read presented through a second reset

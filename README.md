@@ -149,7 +149,7 @@ a top-level test in the large build.
 | cells refused at the demapper and bit deinterleaver inputs, nine back-to-back memory frames with column-row frames behind frames still being read; gap between frames, and the first cell of a frame held by the stream's slot quota after room returns | none; 65 header and table cycles between frames | none in either build; gaps of 65 to 71 cycles over 8 frames large and over 4 frames small, whose other 4 are held by the quota and start 89 cycles after room returns, within the test's bound of 93 (see the known issues) | `make test-top-input_rate_memory` |
 | cells refused at the demapper input inside a frame, rotated frames of every size on the memory lane while the satellite lane is busy | none | none in either build | `make test-top-input_rate_rotated` |
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, 53 short frames on every stream of the build: square QPSK to 4096-QAM, 8PSK to 32APSK and the four rotated sizes on the memory lane, the nine satellite modulations back to back at one cell a satellite cycle | none | none in either build (header and table beats refused between frames: 110 at each input) | `make test-top-input_rate_short` |
-| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 306 of 306 | `make test-header` |
+| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 308 of 308 | `make test-header` |
 | rotated raw bit metrics of the model by the row and column method against every point's full metric, random and extreme cells, weights and bases | equal bit for bit | equal | `make model-test` |
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
