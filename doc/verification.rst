@@ -76,9 +76,9 @@ package parameter or ``*_reg`` function without one in the header (the AXI
 response codes excepted). Package names are the header's without ``MGZ_``,
 apart from the older ``REG_``, ``SC_``, ``ERRB_`` and ``SCTRL_`` names and
 four more that the script maps by name. The register unit bench and the
-top-level register tests take their addresses, stream-context offsets, field
-masks and reset values from the same package, so the comparison covers the
-values they check. The reset value of QUOTA (``SLOTS - 1``) depends on the
+top-level register tests take the addresses of mapped registers, the
+stream-context offsets, field masks and reset values from the same package,
+so the comparison covers the values they check. The reset value of QUOTA (``SLOTS - 1``) depends on the
 build and is computed in the benches.
 
 ===================================  ==========================  =====================

@@ -490,8 +490,8 @@ module tb_regs
     read_expect(A_SAT_GAP, 0);
     read_expect(A_RB_SELECT, 0);
     for (int unsigned b = 0; b < 64; b += 7) begin
-      read_expect(20'h00100 + 20'(4 * b), 0);
-      read_expect(20'h00200 + 20'(4 * b), 0);
+      read_expect(20'(tb_pkg::code_inflight_reg(b / 2, b % 2)), 0);
+      read_expect(20'(tb_pkg::table_inflight_reg(b / 2, b % 2)), 0);
     end
     for (int unsigned m = 0; m < 128; m += 13) read_expect(20'(tb_pkg::modcod_reg(m)), 0);
     for (int unsigned slot = 0; slot < 32; slot += 5) begin
@@ -808,10 +808,10 @@ module tb_regs
     admit(3, 0, 4, 1);
     admit(3, 0, 4, 1);
     admit(3, 1, 5, 0);
-    read_expect(20'h00100 + 20'(4 * (2 * 3 + 0)), 2);
-    read_expect(20'h00100 + 20'(4 * (2 * 3 + 1)), 1);
-    read_expect(20'h00200 + 20'(4 * (2 * 4 + 1)), 2);
-    read_expect(20'h00200 + 20'(4 * (2 * 5 + 0)), 1);
+    read_expect(20'(tb_pkg::code_inflight_reg(3, 0)), 2);
+    read_expect(20'(tb_pkg::code_inflight_reg(3, 1)), 1);
+    read_expect(20'(tb_pkg::table_inflight_reg(4, 1)), 2);
+    read_expect(20'(tb_pkg::table_inflight_reg(5, 0)), 1);
     // shadow bank 0 of slot 3 has frames: refused
     write_expect(header_addr(3, 0, 0), 32'h1, SLVERR);
     write_expect(table_addr(4, 1, 0), 32'h1, SLVERR);
@@ -834,18 +834,18 @@ module tb_regs
     @(negedge clk);
     bank_admit   = '0;
     bank_release = '0;
-    read_expect(20'h00100 + 20'(4 * (2 * 3 + 0)), 2);
-    read_expect(20'h00200 + 20'(4 * (2 * 4 + 1)), 3);
-    read_expect(20'h00200 + 20'(4 * (2 * 5 + 0)), 0);
+    read_expect(20'(tb_pkg::code_inflight_reg(3, 0)), 2);
+    read_expect(20'(tb_pkg::table_inflight_reg(4, 1)), 3);
+    read_expect(20'(tb_pkg::table_inflight_reg(5, 0)), 0);
     release_bank(3, 0, 4, 1);
     release_bank(3, 0, 4, 1);
-    read_expect(20'h00100 + 20'(4 * (2 * 3 + 0)), 0);
-    read_expect(20'h00200 + 20'(4 * (2 * 4 + 1)), 1);
+    read_expect(20'(tb_pkg::code_inflight_reg(3, 0)), 0);
+    read_expect(20'(tb_pkg::table_inflight_reg(4, 1)), 1);
     write_ok(header_addr(3, 0, 0), 32'h0);
     write_expect(table_addr(4, 1, 0), 32'h1, SLVERR);
     release_bank(3, 1, 4, 1);
-    read_expect(20'h00100 + 20'(4 * (2 * 3 + 1)), 0);
-    read_expect(20'h00200 + 20'(4 * (2 * 4 + 1)), 0);
+    read_expect(20'(tb_pkg::code_inflight_reg(3, 1)), 0);
+    read_expect(20'(tb_pkg::table_inflight_reg(4, 1)), 0);
     write_ok(table_addr(4, 1, 0), 32'h0);
     // an admission on the old bank in the cycle a commit takes effect
     fork
@@ -868,7 +868,7 @@ module tb_regs
       end
     join
     read_expect(A_CODE_ACTIVE, 32'hFFFF_FDFF);
-    read_expect(20'h00100 + 20'(4 * (2 * 9 + 1)), 1);
+    read_expect(20'(tb_pkg::code_inflight_reg(9, 1)), 1);
     write_expect(header_addr(9, 1, 0), 32'h0, SLVERR);
     release_bank(9, 1, 0, 0);
     write_ok(header_addr(9, 1, 0), 32'h0);
