@@ -42,8 +42,7 @@ module mgz_demap_chk
 
   assign settled = settled_q == SETTLED_W'(STAGES);
 
-  // input beats of the last STAGES cycles, the oldest at the end; one delay
-  // line in place of a deep $past for each field
+  // input beats of the last STAGES cycles, the oldest at the end
   typedef struct packed {
     logic accept;
     mgz_cell_beat_t beat;
