@@ -44,6 +44,20 @@ directly rather than computed from a received word, so that the final length
 ``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
 from a separate textbook Berlekamp-Massey over galois fields.
 
+Lint
+----
+
+``make lint`` checks that every SystemVerilog file is as the formatter writes
+it, then runs Verilator (``--lint-only -Wall``) and slang on each build with
+the bound checkers of ``rtl/sim_checkers.f``, so the checkers are read bound
+to the design as in simulation. A warning from either tool fails the target
+(slang runs with ``-Werror``). Every waiver carries its reason, in
+``rtl/lint/waivers.vlt`` or beside the lines it covers. In the checkers the
+waivers cover struct fields that a checker does not check, the ports of a RAM
+checker whose wrapper allows a read of the word being written, and the reset,
+which checkers sample as data. Because the checkers are bound, a design
+signal that only a checker reads counts as used and is not reported.
+
 Register header
 ---------------
 
@@ -61,13 +75,16 @@ and strides. A define without a package counterpart fails, and so does a
 package parameter or ``*_reg`` function without one in the header (the AXI
 response codes excepted). Package names are the header's without ``MGZ_``,
 apart from the older ``REG_``, ``SC_``, ``ERRB_`` and ``SCTRL_`` names and
-four more that the script maps by name. The register bench takes its named
-addresses, address functions and field masks from the same package.
+four more that the script maps by name. The register unit bench and the
+top-level register tests take the addresses of mapped registers, the
+stream-context offsets, field masks and reset values from the same package,
+so the comparison covers the values they check. The reset value of QUOTA (``SLOTS - 1``) depends on the
+build and is computed in the benches.
 
 ===================================  ==========================  =====================
 case                                 expected                    target
 ===================================  ==========================  =====================
-306 defines of the header (295       every value equal to the    ``make test-header``
+308 defines of the header (297       every value equal to the    ``make test-header``
 values, 10 address macros and the    package's, and no package
 include guard)                       definition left unmatched
 ===================================  ==========================  =====================

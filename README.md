@@ -32,7 +32,7 @@ ASAP7 with a 225 MHz satellite port clock.
 ## Use
 
 ```
-make lint      # Verible format check, Verilator -Wall and slang on both builds
+make lint      # Verible format check, Verilator -Wall and slang on both builds and their checkers
 make format    # format every SystemVerilog file with rtl/lint/verible_format.flags
 make test      # model self-tests, unit benches and top-level tests
 make elab      # synthesis-tool check for latches, loops and undriven nets
@@ -152,7 +152,7 @@ a top-level test in the large build.
 | cells refused at the demapper input inside a frame, rotated frames of every size on the memory lane while the satellite lane is busy | none | none in either build | `make test-top-input_rate_rotated` |
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, 53 short frames on every stream of the build: square QPSK to 4096-QAM, 8PSK to 32APSK and the four rotated sizes on the memory lane, the nine satellite modulations back to back at one cell a satellite cycle | none | none in either build (header and table beats refused between frames: 110 at each input) | `make test-top-input_rate_short` |
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, short 4096-QAM frames of one pass each (CAP 1 or bypass) back to back on the memory lane, filling quarters of normal slots whose other quarters are being decoded, while the satellite port sends at one cell a satellite cycle: 56 frames small (two cases of 28, the memory stream capped in one and in bypass in the other), 48 large | none | none in either build (659 cycles of chunk backpressure from the pool large, 36 and 45 small) | `make test-top-input_rate_onepass` |
-| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 306 of 306 | `make test-header` |
+| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 308 of 308 | `make test-header` |
 | rotated raw bit metrics of the model by the row and column method against every point's full metric, random and extreme cells, weights and bases | equal bit for bit | equal | `make model-test` |
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
