@@ -23,6 +23,10 @@ module mgz_demap
   localparam int unsigned SHIFT_CFG_W = 6;
   localparam int unsigned POINT_CNT_W = 6;
   localparam int unsigned WEIGHT_W = NOISE_W;
+  localparam int unsigned CSI_LOW_W = (CSI_W + 1) / 2;
+  localparam int unsigned WEIGHT_LOW_W = CSI_LOW_W + NOISE_W;
+  localparam int unsigned WEIGHT_HIGH_W = CSI_W + 1 - CSI_LOW_W + NOISE_W;
+  localparam int unsigned WEIGHT_PROD_W = CSI_W + NOISE_W + 1;
   localparam int unsigned ROTATED_BITS = 8;
   localparam int unsigned ROTATED_DEPTH = 11;
   localparam int unsigned TREE_LEVELS = $clog2(MAX_POINTS);
@@ -34,6 +38,7 @@ module mgz_demap
   localparam int unsigned ST_IN = 0;
   localparam int unsigned ST_DIFF = 1;
   localparam int unsigned ST_DIST = 2;
+  localparam int unsigned ST_WEIGHT = ST_DIST + 1;
   localparam int unsigned ST_ROOT = ST_DIST + TREE_LEVELS;
   localparam int unsigned ST_EARLY_RAW = ST_ROOT + 1;
   localparam int unsigned ST_RAW = ST_IN + ROTATED_DEPTH;
@@ -256,17 +261,28 @@ module mgz_demap
     end
   end
 
-  // weight after the metric, a stage after the lane's noise scale is read
-  logic [WEIGHT_W-1:0] weight_q[ST_DIST:ST_DIFFERENCE];
+  // Weight after the metric. The product takes two stages, the noise scale
+  // times each half of the channel-state weight first and their sum in the
+  // next, because the whole product in one stage missed the clock.
+  logic [WEIGHT_LOW_W-1:0] weight_low_s2;
+  logic [WEIGHT_HIGH_W-1:0] weight_high_s2;
+  logic [WEIGHT_W-1:0] weight_q[ST_WEIGHT:ST_DIFFERENCE];
 
   always_ff @(posedge clk) begin
     if (valid_q[ST_DIFF]) begin
-      weight_q[ST_DIST] <= WEIGHT_W'(((CSI_W + NOISE_W + 1)'(csi_s1)
-          * (CSI_W + NOISE_W + 1)'(noise_s1)) >> CSI_W);
+      weight_low_s2  <= WEIGHT_LOW_W'(csi_s1[CSI_LOW_W-1:0]) * WEIGHT_LOW_W'(noise_s1);
+      weight_high_s2 <= WEIGHT_HIGH_W'(csi_s1[CSI_W:CSI_LOW_W]) * WEIGHT_HIGH_W'(noise_s1);
     end
   end
 
-  for (genvar s = ST_DIST + 1; s <= ST_DIFFERENCE; s++) begin : g_weight
+  always_ff @(posedge clk) begin
+    if (valid_q[ST_DIST]) begin
+      weight_q[ST_WEIGHT] <= WEIGHT_W'((WEIGHT_PROD_W'(weight_low_s2)
+          + (WEIGHT_PROD_W'(weight_high_s2) << CSI_LOW_W)) >> CSI_W);
+    end
+  end
+
+  for (genvar s = ST_WEIGHT + 1; s <= ST_DIFFERENCE; s++) begin : g_weight
     always_ff @(posedge clk) begin
       if (valid_q[s-1]) begin
         weight_q[s] <= weight_q[s-1];
