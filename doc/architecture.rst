@@ -192,6 +192,11 @@ stage    classes 0 and 1                           class 2 (``mgz_demap_rotated`
 17, 18   rounding and saturation, LLRs             rounding and saturation, LLRs
 =======  ========================================  ==============================================
 
+The weight of stage 14 is formed early and delayed. It is the cell's
+channel-state weight times the lane's noise scale over 256, rounded down
+(the noise scale alone for class 2), taken as two partial products in stage 2
+and their sum in stage 3.
+
 Rotated square QAM
 ~~~~~~~~~~~~~~~~~~
 

@@ -328,7 +328,7 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 162 ps (large, ``make synth-top``) and 23 ps (small,
+  builds still miss, by 162 ps (large, ``make synth-top``) and 35 ps (small,
   ``make synth-top-small``). The large build misses on the output unit's
   round-robin stream pick (``last_stream_q``), which selects the pool's
   done-list head and its frame record (``sub_frame_q``) on its way back into
@@ -337,12 +337,16 @@ Missed targets
   deinterleaver's parity placement moved a stage ahead, by 104 ps in the
   large build's netlist of that RTL (``make synth-top-paths`` with
   ``PATH_UNITS=u_out``), behind the bit deinterleaver's 187 ps. The small
-  build misses in the demapper (``csi_s1`` into ``weight_q``), which keeps
-  119 ps alone. The whole-build
-  figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
-  and -102 ps, the small build then on the satellite FIFO's loss counters),
-  so margins of this size are not firm. At the estimate the whole builds
-  keep only 10 ps and 7 ps.
+  build misses in the bit deinterleaver, from its current lane configuration
+  (``cur_cfg_q``) through the input stall, whose net reaches 121 loads, back
+  into the select of the same register's next value. It used to miss first by 23 ps in the
+  demapper, from the channel-state weight (``csi_s1``) through the weight
+  product into ``weight_q``. That product now takes two stages, and the
+  demapper alone keeps 147 ps with ideal clocks (``make synth-demap``). The
+  whole-build figures move between runs of nearly the same RTL (release 1.1
+  gave -177 ps and -102 ps, the small build then on the satellite FIFO's loss
+  counters), so margins of this size are not firm. At the estimate the whole
+  builds keep only 10 ps and 16 ps, and the demapper alone 1 ps.
 - Clock, bit deinterleaver: both whole builds used to miss first on its
   paths from the configuration and plan registers into the parity row
   store's staging words (by 187 ps and 171 ps). The placement of a parity

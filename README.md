@@ -156,9 +156,9 @@ a top-level test in the large build.
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
 | worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +4 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +2 ps | `make pnr-small` (its synthesis step) |
+| the same, whole small build | 0 ps or more | +16 ps | `make synth-top-small` |
 | worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -187 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -171 ps (bit deinterleaver parity staging) | `make pnr-small` (its synthesis step) |
+| the same, whole small build | 0 ps or more | -35 ps (bit deinterleaver input stall, see the known issues) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 98.9% branches; every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 84.6 minutes, passed, with layout runs on the other six cores for its first 45 minutes (missed, see the known issues) | `.ci/run` |
 
@@ -194,7 +194,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | --- | --- | --- | --- | --- | --- | --- |
 | registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
 | cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
-| demapper | 222,206 | 39,409 | 31,241 | +101 | +119 | `make synth-demap` |
+| demapper | 222,620 | 39,429 | 31,275 | +1 | +147 | `make synth-demap` |
 | bit deinterleaver | 217,830 | 52,160 | 51,762 (20,410) | +13 | +121 | `make synth-bitdi` |
 | pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
 | sequencer | 11,482 | 2,329 | 1,790 | +31 | +46 | `make synth-seq` |
@@ -202,14 +202,14 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
 | whole large build | 1,099,248 | 178,342 | 587,672 (433,028) | +4 | -187 | `make synth-top` |
-| whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
+| whole small build | 777,285 | 143,387 | 425,570 (314,403) | +16 | -35 | `make synth-top-small` |
 
-The rows of the cell input, demapper, pool and sequencer come from the
-synthesis steps of their layout runs (`make pnr-<unit>`, the same script and
-settings as `make synth-<unit>`) on the final RTL, the bit deinterleaver's
-from `make synth-bitdi` on the same RTL, the whole
-large build's from `make synth-top` and the whole small build's from the
-synthesis step of `make pnr-small`. The register block's row comes from `make
+The rows of the cell input, pool and sequencer come from the synthesis steps
+of their layout runs (`make pnr-<unit>`, the same script and settings as `make
+synth-<unit>`) on the final RTL, the demapper's from `make synth-demap` and
+the bit deinterleaver's from `make synth-bitdi` on the same RTL, the whole
+large build's from `make synth-top` and the whole small build's from `make
+synth-top-small`. The register block's row comes from `make
 synth-regs` on the RTL of release 1.1, which has not changed since, the BCH
 decoder's from `make synth-bch` on the final RTL, and the LDPC core's and the
 output unit's rows from the run of `make synth` of release 1.0, whose RTL for
@@ -220,10 +220,10 @@ the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
 clock at the registers. Every unit meets the clock alone, with ideal clocks
 too. The rotated class doubles the demapper (107,020 cells and 20,871 flops
 before it). The 64-entry chunk queue moved the bit deinterleaver's chunk
-queue from flops into three register-file macros. With ideal clocks both whole
-builds miss on the bit deinterleaver's path from its configuration and plan
-registers into the parity row store's staging word.
-The ideal-clock misses are listed in `doc/known_issues.rst`.
+queue from flops into three register-file macros. With ideal clocks the whole
+small build misses on the bit deinterleaver's input stall, which reloads the
+unit's current lane configuration. The ideal-clock misses of both whole builds
+are listed in `doc/known_issues.rst`.
 
 ### Layout
 
