@@ -346,7 +346,13 @@ Missed targets
   whole-build figures move between runs of nearly the same RTL (release 1.1
   gave -177 ps and -102 ps, the small build then on the satellite FIFO's loss
   counters), so margins of this size are not firm. At the estimate the whole
-  builds keep only 10 ps and 16 ps, and the demapper alone 1 ps.
+  builds keep only 10 ps and 16 ps, and the demapper alone 1 ps. The
+  demapper's latest path at the estimate runs from the input register's cell
+  payload (``tag_q``) into the class 2 unit's scaled inputs (``scaled_s1``),
+  logic that the two-stage weight product left alone. The RTL before that
+  change gave 101 ps there on the same path (``make synth-demap``), so the
+  synthesis tool's buffering of that payload varies by about 100 ps between
+  runs of nearly the same RTL.
 - Clock, bit deinterleaver: both whole builds used to miss first on its
   paths from the configuration and plan registers into the parity row
   store's staging words (by 187 ps and 171 ps). The placement of a parity
@@ -359,7 +365,13 @@ Missed targets
   small one. That timing leaves out the buffer trees that synthesis
   assumes on wide fan-outs, and the synthesis run's own report of the small
   build has no path below -23 ps. Whether that path missed before the
-  change was not measured, because the staging paths hid it. The unit
+  change was not measured, because the staging paths hid it. In the small
+  build's netlist with the demapper's two-stage weight product, the same
+  timing (``PATH_UNITS="u_demap u_bitdi"``) gives the unit's worst path from
+  the column-row unit's column count (``columns_q``) through its stall into
+  the enables of its chunk slots (``slot_q``), at -208 ps, through nets of
+  up to 232 loads, while the synthesis run's own report has no path below
+  -35 ps. The demapper's worst path in that timing keeps 135 ps. The unit
   alone keeps 112 ps with ideal clocks (``make synth-bitdi``).
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
