@@ -141,12 +141,21 @@ module mgz_bitdi_queue
     end
   end
 
-  // A drain with the lane's next frame already behind it goes first, because
-  // that frame's parity waits for the drain. Otherwise the lanes alternate.
+  // A drain with the lane's next frame already behind it goes ahead of the
+  // other lane's drain, because that frame's parity waits for it. It never
+  // goes ahead of a strided read inside a frame, whose reader must keep ahead
+  // of its own writer. Otherwise the lanes alternate.
   logic parity_lane0_first;
 
-  assign parity_lane0_first = (parity_behind[0] != parity_behind[1]) ? parity_behind[0]
-      : !parity_priority_q;
+  always_comb begin
+    if (parity_behind[0] && !parity_behind[1] && parity_busy[1]) begin
+      parity_lane0_first = 1'b1;
+    end else if (parity_behind[1] && !parity_behind[0] && parity_busy[0]) begin
+      parity_lane0_first = 1'b0;
+    end else begin
+      parity_lane0_first = !parity_priority_q;
+    end
+  end
 
   always_comb begin
     close_grant = '0;

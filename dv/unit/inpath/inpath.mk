@@ -79,6 +79,9 @@ INPATH_RUNS := \
   colrow_drain_abort:44:+ready=50+expect_stall=96 \
   parity_drain_lanes:64:+no_stall=1 \
   parity_drain_lanes:76:+no_stall=1 \
+  drain_beside_strided:7:+no_stall=1 \
+  drain_beside_strided:19:+no_stall=1 \
+  drain_beside_strided:2:+no_stall=1 \
   abort_behind_drain:83:+no_stall=1 \
   abort_behind_drain:80:+no_stall=1 \
   abort_behind_drain_next:90:+ready=50+hold=3000+gap=10 \

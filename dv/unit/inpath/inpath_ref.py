@@ -728,6 +728,15 @@ def scenario(name, rng):
         f.append(Frame(rng, 0, 1, "qam4096", 0, 45, True))
         f.append(Frame(rng, 1, 2, "qam4096", 0, 45, True))
         f.append(Frame(rng, 0, 3, "qam4096", 1, 9, True))
+    elif name == "drain_beside_strided":
+        # the memory lane drains a band of Q = 135 while the satellite lane
+        # reads a strided frame of Q = 13 at full rate, whose reader must
+        # keep ahead of its own writer through the drain
+        f.append(Frame(rng, 0, 1, "qam64", 0, 45, True))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 9, True))
+        f.append(Frame(rng, 1, 4, "qam64", 1, 36, False))
+        f.append(Frame(rng, 1, 5, "qam64", 1, 36, False))
+        f.append(Frame(rng, 1, 2, "qam4096", 0, 167, True))
     elif name == "abort_behind_drain":
         # a frame aborted after its tables closes while the frame before it on
         # the memory lane still drains a band of Q = 135, and only cells of
