@@ -15,3 +15,4 @@ pool/mgz_pool_order_chk.sv
 pool/mgz_pool_chk.sv
 regs/mgz_regs_chk.sv
 seq/mgz_seq_chk.sv
+mgz_top_chk.sv

@@ -16,7 +16,6 @@ module mgz_seq_chk
     input logic                                          clk,
     input logic                                          rst_n,
     input logic                                          go,
-    input logic                                          ft_hold_q,
     input logic            [           1:0]              quarter_now,
     input mgz_issue_t                                    issue_n,
     input logic            [    GROUPS-1:0][ PEND_W-1:0] pend_q,
@@ -189,11 +188,6 @@ module mgz_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pool_decoded_valid |=> !seq_pool_decoded_valid);
 
-  // no first touch starts while the chunk queue holds them back
-  a_ft_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ft_hold_q && go && !cont_q |-> !issue_n.first_touch);
-
 endmodule
 
 bind mgz_seq mgz_seq_chk #(
@@ -208,7 +202,6 @@ bind mgz_seq mgz_seq_chk #(
     .clk                   (clk),
     .rst_n                 (rst_n),
     .go                    (go),
-    .ft_hold_q             (ft_hold_q),
     .quarter_now           (quarter_now),
     .issue_n               (issue_n),
     .pend_q                (pend_q),
