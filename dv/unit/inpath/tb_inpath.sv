@@ -281,7 +281,11 @@ module tb_inpath;
       if (!u_bitdi.queue_room) stall_queue++;
       if (u_bitdi.hazard_s0) stall_hazard++;
       if (u_bitdi.colrow_stall != '0) stall_column++;
-      if (u_bitdi.closes_s0 && u_bitdi.closer_pending[u_bitdi.lane_s0]) stall_close++;
+      // an abort that the spare closer takes is no stall
+      if (u_bitdi.closes_s0 && u_bitdi.closer_pending[u_bitdi.lane_s0]
+          && !(u_bitdi.in_beat_s0.kind == LBEAT_ABORT && u_bitdi.closer_spare[u_bitdi.lane_s0])) begin
+        stall_close++;
+      end
       if (u_bitdi.in_beat_s0.kind == LBEAT_HDR && u_bitdi.colrow_cells_pending[u_bitdi.lane_s0]) begin
         stall_header++;
       end
