@@ -214,8 +214,12 @@ module mgz_cellin_chk
     beat_fire && (cellin_demap_beat.kind == BEAT_ABORT));
 
   // the two beats after a header are its own first table words, offered in
-  // the cycles right after it and kept until they are taken
-  logic [HEADER_RUN_W-1:0] header_run_q;
+  // the cycles right after it and kept until they are taken; the count is
+  // the checker's own, so that a wrong constant in the package is caught
+  localparam int unsigned HEADER_BEATS = 3;
+  localparam int unsigned HEADER_BEATS_W = $clog2(HEADER_BEATS);
+
+  logic [HEADER_BEATS_W-1:0] header_run_q;
   mgz_lane_e header_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +227,7 @@ module mgz_cellin_chk
       header_run_q  <= '0;
       header_lane_q <= LANE_MEM;
     end else if (beat_fire && cellin_demap_beat.kind == BEAT_HDR) begin
-      header_run_q  <= HEADER_RUN_W'(HEADER_RUN - 1);
+      header_run_q  <= HEADER_BEATS_W'(HEADER_BEATS - 1);
       header_lane_q <= cellin_demap_beat.lane;
     end else if (beat_fire && header_run_q != '0) begin
       header_run_q <= header_run_q - 1'b1;
