@@ -17,7 +17,10 @@ module mgz_top_chk #(
 
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) <= QUEUE_BOUND)
-  else $error("chunk queue holds %0d chunks, over its bound of %0d", queue_count, QUEUE_BOUND);
+  else
+    $error(
+        "chunk queue holds %0d chunks, over its bound of %0d", $sampled(queue_count), QUEUE_BOUND
+    );
 
   // largest count of the run, across resets
   int unsigned queue_peak = 0;
