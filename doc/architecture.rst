@@ -520,8 +520,11 @@ stall                      bound
 =========================  ==================================================
 chunk queue at 60          never, the queue stays at or below 52
 strided parity guard       no cycle within a frame, no hold for one strided
-                           lane behind a drain, the case of both lanes is
-                           open (:doc:`known_issues`)
+                           lane behind a drain beside the other lane's
+                           drain, or beside its strided read of a band of
+                           ``Q <= 65``; a larger band beside a slow lane and
+                           the case of both lanes are open
+                           (:doc:`known_issues`)
 close of an aborted frame  none for one abort behind a drain, a second abort
                            while the first waits is open
 =========================  ==================================================
@@ -555,7 +558,8 @@ Chunk queue
     at most three blocked cycles and the refill cycle follow that point, and
     the queue holds at most 52 chunks. From then on the pool writes a chunk
     every cycle and at most one enters, so the input is never stopped for
-    room (``a_ft_hold`` in the sequencer's checker asserts the hold). In the
+    room. The top-level checker (``a_queue_bound`` in ``mgz_top_chk``)
+    asserts the bound of 52 in every top-level simulation. In the
     small build a run reads the pool at most once in four cycles, so without
     drains the queue shrinks there, and the hold covers drains in the same
     way.
@@ -577,15 +581,46 @@ Strided parity guard
     12 blocks, is unread, because block ``k`` is read only after the band's
     last lane has written word ``k``. The next frame's first parity beat
     follows at least 335 beats of its lane (header, 64 table words and 270
-    information beats). While that frame has started, its lane's drain goes
-    first, and in the 335 cycles it finds at least 65 + 135 push slots (the
-    lane brings no chunk during its header and table words and one chunk
-    every two cycles after them), against 135 chunks and 144 cycles of
-    reads. The bound holds at a lower lane rate as well, since the deadline
-    grows as fast as the slots. If both lanes close such a band together and
-    both have started their next frames, the two drains alternate and 270
-    chunks compete for about 265 slots before the earlier frame's parity,
-    which this argument does not close.
+    information beats). Once that frame has started, the lane's drain goes
+    ahead of the other lane's drain. It takes turns with the other lane's
+    strided reads inside a frame, because those have the deadline above.
+
+    Beside the other lane's drain, or with no parity on that lane, the drain
+    finds at least 65 + 135 push slots in the 335 cycles (the lane brings no
+    chunk during its header and table words and one chunk every two cycles
+    after them), against 135 chunks and 144 cycles of reads. The bound holds
+    at a lower lane rate as well, since the deadline grows as fast as the
+    slots.
+
+    Beside a strided read of the other lane, let that lane bring ``b`` beats
+    before the deadline, so the window is at least ``335 + b`` cycles. The
+    drain's lane takes at most 135 of its slots with natural chunks, and
+    the other lane at most its reader's backlog ``R`` at the drain's start
+    plus ``b / 2`` chunks of either kind. The drain therefore gets at least
+    ``200 + b / 2 - R`` slots. A reader that keeps pace has at most one band
+    left, so ``R <= Q`` of the other lane, and the drain's 135 chunks fit
+    whenever ``Q <= 65 + b / 2``. The turns alone give the drain at least
+    half of the ``200`` slots left without the other lane's beats, so in the
+    worst case (``Q = 135``, ``b = 0``) 35 chunks are left at the deadline,
+    and the next frame's first parity beat waits up to about 70 cycles for
+    them.
+
+    The other lane's reader, in turn, gets at least every other push slot
+    that the drain also wants. Over the ``2Q + a`` cycles in which its
+    writer fills a band (``a`` beats of the drain's lane) the drain's lane
+    takes at most ``a / 2`` slots with natural and split chunks, so the
+    reader finds at least ``Q + a / 4`` slots, against ``Q`` chunks and
+    ``12 * ceil(Q / 12)`` cycles of reads. With the drain's lane idle
+    (``a = 0``) and a drain chunk ready in every cycle this bound has no
+    margin. The drain readies at most 135 chunks in 144 cycles, and the
+    unit bench scenario ``drain_beside_strided`` (a drain of ``Q = 135``
+    beside a strided read of ``Q = 13`` at full lane rate) runs without a
+    hazard stall (``make test-inpath``).
+
+    If both lanes close such a band together and both have started their
+    next frames, the two drains alternate and 270 chunks compete for about
+    265 slots before the earlier frame's parity, which this argument does
+    not close.
 
 Close of an aborted frame
     A frame aborted after its table words closes 65 beats after its header,

@@ -214,12 +214,34 @@ These do not fail a test today.
   such a drain hold the input for up to about 70 cycles at the second
   abort, which refuses cells only if the other lane sends them meanwhile.
   Neither case was run, and the figures are worked out, not measured.
+- A lane's drain with its next strided frame started takes turns with the
+  other lane's strided reads inside a frame, so that those reads keep ahead
+  of their writer. Beside a strided band of the other lane of more than
+  ``65 + b / 2`` chunks, where ``b`` is the beats that lane brings before the
+  deadline, the written bound leaves part of the drain for after the next
+  frame's first parity beat (35 chunks and about 70 cycles of held input at
+  ``Q = 135`` and ``b = 0``). No bench scenario reaches that case, and the
+  figures are worked out, not measured. The reader's own bound meets its
+  writer's pace with no margin when the drain's lane is idle, and rests on
+  the count in :doc:`architecture` and on ``drain_beside_strided``.
+- The bound checker's assertion on the spare closers (only an abort waits in
+  a lane's spare closer) restates the condition under which the queue writes
+  the spare closer, so it cannot fail on a fault in that condition. The
+  unit bench's reference of frame ends and the runs with aborts behind a
+  drain check the behaviour instead.
+- The row store's word constants (12 LLRs a word) are defined twice, in the
+  bit deinterleaver's package (``ROW_WORD_LLRS``) and in the row store
+  (``WORD_LLRS``), so a change to one must be made in the other.
 - The first-touch hold stops new picks while the chunk queue holds 48
   chunks or more and the issue window holds an untouched group, which costs
   the decoder issue cycles only then, non-first-touch circulants included.
-  No test raises it at the top level or measures that cost. The decoder
-  bench raises it at random in a quarter of the cycles (``make
-  test-decoder``, run ``large-hold``), and the hazard proofs hold it off.
+  No test raises it at the top level or measures that cost. The largest
+  chunk-queue count seen at the top level is 13 (``input_rate_onepass``,
+  ``TB_CONFIG=large``), so the bound of 52 that ``a_queue_bound`` asserts
+  rests on the count in :doc:`architecture`, not on a run that reaches it.
+  The decoder bench raises the hold at random in a quarter of the cycles
+  (``make test-decoder``, run ``large-hold``), and the hazard proofs hold
+  it off.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved. At most

@@ -112,6 +112,15 @@ ends the memory lane with the aborted frame. ``parity_drain_lanes`` and
 parity drain priority and the spare closer, and the listed seeds are among
 those that did.
 
+``drain_beside_strided`` drains a band of ``Q = 135`` on the memory lane
+while the satellite lane reads a strided frame of ``Q = 13`` at full rate.
+With the draining lane's chunks ahead of every parity chunk of the other lane
+once its next frame has started, seeds 7, 19 and 34 refused cells for 25, 22
+and 37 cycles (after 40, 37 and 52 cycles of parity guard stall), and seeds
+2, 3 and 6 passed with 60 to 62 cycles of it. With the draining lane ahead of
+the other lane's drain only, all six pass without a guard stall. Seeds 7, 19
+and 2 are in the run list.
+
 Rotated frames (class 2) are driven as the memory lane hands them on after
 the Q pairing, each cell with its own I and Q weight. The reference finds
 their raw metrics by enumerating every lattice point, and the generator stops
@@ -218,7 +227,13 @@ own table words, offered without a gap (``header_run_back_to_back``), the
 demapper takes a header or table beat only behind at most 20 beats, and the
 pool reads a first-touch group only in the first cycle of its run and keeps
 the run's subslot and group after it (``a_ft_read_in_run``,
-``a_ft_run_held``). The pool bench holds first-touch runs of one to eight
+``a_ft_run_held``). The top-level checker (``mgz_top_chk``) asserts that
+the bit deinterleaver's chunk queue holds at most 52 chunks
+(``a_queue_bound``) and prints its largest count of the run. In
+``input_rate_onepass`` and ``input_rate_short`` that count was 13 and 11
+with ``TB_CONFIG=large`` and 2 and 2 with ``TB_CONFIG=small``, so these
+tests neither raise the first-touch hold (48) nor come near the bound.
+The pool bench holds first-touch runs of one to eight
 cycles and writes chunks to the run's slot meanwhile. The decoder bench has
 no pool, so its pool model checks the same rule at the sequencer's port and
 fails the run (``first_touch_port``) on a read without a first-touch issue
