@@ -168,7 +168,7 @@ module mgz_seq
     end
     for (int slot = 0; slot < WINDOW; slot++) begin
       slot_group[slot] = buf_q[slot].desc.group;
-      slot_fresh[slot] = !touched_span[slot_group[slot]];
+      slot_fresh[slot] = (BUF_W'(slot) < buf_count_q) && !touched_span[slot_group[slot]];
     end
   end
 
@@ -277,8 +277,8 @@ module mgz_seq
 
   // While the bit deinterleaver's chunk queue is backed up, a first touch,
   // which holds chunk writes to its slot, waits, so that the queue drains at
-  // one chunk a cycle and never holds the input. Any untouched group in the
-  // window holds the pick, which keeps the scan's choice off this path.
+  // one chunk a cycle and never holds the input. Any untouched group in a
+  // filled window slot holds the pick, keeping the scan's choice off this path.
   logic ft_hold_q;
   logic window_fresh;
 
