@@ -313,7 +313,7 @@ Missed targets
 --------------
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 52,265 flops (``make synth-bitdi``), against a target of
+  design and holds 52,292 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 

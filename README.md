@@ -197,9 +197,9 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
 | cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
 | demapper | 222,620 | 39,429 | 31,275 | +1 | +147 | `make synth-demap` |
-| bit deinterleaver | 217,637 | 52,187 | 51,696 (20,410) | +7 | +115 | `make synth-bitdi` |
+| bit deinterleaver | 217,623 | 52,292 | 51,739 (20,410) | +42 | +99 | `make synth-bitdi` |
 | pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
-| sequencer | 11,297 | 2,330 | 1,764 | +10 | +56 | `make synth-seq` |
+| sequencer | 11,239 | 2,330 | 1,761 | +2 | +57 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
 | output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
@@ -210,7 +210,8 @@ The rows of the cell input, demapper and pool come from the synthesis steps
 of their layout runs (`make pnr-<unit>`, the same script and settings as
 `make synth-<unit>`) on the final RTL, the sequencer's and the bit
 deinterleaver's from `make synth-seq` and `make synth-bitdi` on the RTL with
-the first-touch hold and the spare closer (neither unit was laid out again,
+the parity drain order beside strided reads and the sequencer's hold read
+from filled window slots only (neither unit was laid out again,
 and the whole builds were not synthesized again after it), the whole
 large build's from `make synth-top` and the whole small build's from the
 synthesis step of `make pnr-small`. The register block's row comes from `make
