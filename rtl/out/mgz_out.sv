@@ -92,6 +92,8 @@ module mgz_out
   logic [STREAM_IDX_W-1:0] last_stream_q;
   logic [STREAM_IDX_W-1:0] pick_stream;
   logic pick_found;
+  logic [STREAM_IDX_W-1:0] pick_stream_q;
+  logic pick_found_q;
   logic start_p0;
 
   // record being written
@@ -143,9 +145,9 @@ module mgz_out
     end
   end
 
-  // Ring room is registered, a cycle late. A pick leaves the idle record
-  // state for at least two cycles, so no pick sees the stale room of the
-  // stream picked before it.
+  // Ring room is registered, a cycle late, and the pick is registered after
+  // it. A pick leaves the idle record state for at least three cycles, so no
+  // pick sees the stale room of the stream picked before it.
   logic [STREAMS-1:0] ring_full_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,25 +183,39 @@ module mgz_out
     end
   end
 
-  assign start_p0 = record_state_q == REC_IDLE && pick_found && 32'(track_count_q) < TRACK_DEPTH;
+  // The pick is made a cycle ahead, so that the pop and the done-list head
+  // read start from flops and the round robin stays out of the loop through
+  // the pool. A stream found ready stays ready until this unit pops it, since
+  // its ring room only grows while the record state is idle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_found_q  <= 1'b0;
+      pick_stream_q <= '0;
+    end else begin
+      pick_found_q  <= pick_found;
+      pick_stream_q <= pick_stream;
+    end
+  end
+
+  assign start_p0 = record_state_q == REC_IDLE && pick_found_q && 32'(track_count_q) < TRACK_DEPTH;
   assign out_pool_pop_valid = start_p0;
-  assign out_pool_pop_stream = STREAM_W'(pick_stream);
+  assign out_pool_pop_stream = STREAM_W'(pick_stream_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_stream_q <= '0;
       issue_index_q <= '0;
     end else if (start_p0) begin
-      last_stream_q <= pick_stream;
-      issue_index_q[pick_stream] <= issue_next[pick_stream];
+      last_stream_q <= pick_stream_q;
+      issue_index_q[pick_stream_q] <= issue_next[pick_stream_q];
     end
   end
 
   always_ff @(posedge clk) begin
     if (start_p0) begin
       record_q <= pool_out_head;
-      record_base_q <= regs_all_stream_cfg[pick_stream].out_ring_base;
-      record_index_q <= issue_index_q[pick_stream];
+      record_base_q <= regs_all_stream_cfg[pick_stream_q].out_ring_base;
+      record_index_q <= issue_index_q[pick_stream_q];
     end
   end
 
