@@ -92,6 +92,9 @@ module mgz_out
   logic [STREAM_IDX_W-1:0] last_stream_q;
   logic [STREAM_IDX_W-1:0] pick_stream;
   logic pick_found;
+  logic [STREAMS-1:0] eligible_above;
+  logic [STREAM_IDX_W-1:0] pick_above;
+  logic [STREAM_IDX_W-1:0] pick_first;
   logic [STREAM_IDX_W-1:0] pick_stream_q;
   logic pick_found_q;
   logic start_p0;
@@ -164,23 +167,25 @@ module mgz_out
     end
   end
 
-  // round robin from the stream after the last one served
+  // Round robin from the stream after the last one served, as two priority
+  // encoders side by side. A loop over the rotated candidates synthesized
+  // into a chain of some 40 gates in the whole build.
   always_comb begin
-    pick_found  = 1'b0;
-    pick_stream = last_stream_q;
-    for (int n = 1; n <= STREAMS; n++) begin
-      int unsigned candidate;
-      candidate = 32'(last_stream_q) + n;
-      if (candidate >= STREAMS) begin
-        candidate = candidate - STREAMS;
+    for (int t = 0; t < STREAMS; t++) begin
+      eligible_above[t] = eligible[t] && STREAM_IDX_W'(t) > last_stream_q;
+    end
+    pick_above = '0;
+    pick_first = '0;
+    for (int t = STREAMS - 1; t >= 0; t--) begin
+      if (eligible_above[t]) begin
+        pick_above = STREAM_IDX_W'(t);
       end
-      for (int t = 0; t < STREAMS; t++) begin
-        if (!pick_found && candidate == t && eligible[t]) begin
-          pick_found  = 1'b1;
-          pick_stream = STREAM_IDX_W'(t);
-        end
+      if (eligible[t]) begin
+        pick_first = STREAM_IDX_W'(t);
       end
     end
+    pick_found  = |eligible;
+    pick_stream = |eligible_above ? pick_above : pick_first;
   end
 
   // The pick is made a cycle ahead, so that the pop and the done-list head
