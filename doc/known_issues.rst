@@ -328,21 +328,33 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 162 ps (large, ``make synth-top``) and 23 ps (small,
-  ``make synth-top-small``). The large build misses on the output unit's
-  round-robin stream pick (``last_stream_q``), which selects the pool's
-  done-list head and its frame record (``sub_frame_q``) on its way back into
-  the output unit's ``record_q``. Each unit's own run times that loop only
-  against port delays. The loop already missed before the bit
-  deinterleaver's parity placement moved a stage ahead, by 104 ps in the
-  large build's netlist of that RTL (``make synth-top-paths`` with
-  ``PATH_UNITS=u_out``), behind the bit deinterleaver's 187 ps. The small
-  build misses in the demapper (``csi_s1`` into ``weight_q``), which keeps
-  119 ps alone. The whole-build
+  builds still miss, by 222 ps (large, ``make synth-top``) and 23 ps (small,
+  ``make synth-top-small``). The large build misses in the cell input, from
+  the read pointer of the satellite FIFO's crossing (``rd_binary_q``) into
+  its loss counters (``count_q``), through a gate that drives 44 loads and a
+  ripple adder. The unit alone keeps 82 ps with ideal clocks (README,
+  Synthesis). The
+  small build misses in the demapper (``csi_s1`` into ``weight_q``), which
+  keeps 119 ps alone. The whole-build
   figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
   and -102 ps, the small build then on the satellite FIFO's loss counters),
   so margins of this size are not firm. At the estimate the whole builds
-  keep only 10 ps and 7 ps.
+  keep only 11 ps (``make synth-top``) and 7 ps.
+- Clock, output unit: the large build used to miss by 162 ps on the output
+  unit's round-robin stream pick (``last_stream_q``), which selected the
+  pool's done-list head and its frame record (``sub_frame_q``) on its way back
+  into the output unit's ``record_q``. The pick is now registered a cycle
+  ahead of the pop (``pick_stream_q``) and made by two priority encoders
+  instead of a loop over rotated candidates, which had become a chain of
+  some 40 gates. The netlist timed again outside synthesis
+  (``make synth-top-paths`` with ``PATH_UNITS=u_out``) gives the unit's worst
+  path at +187 ps, from the write-response queue's read pointer into
+  ``write_index_q``. A stream whose done queue fills while the unit is idle
+  is seen a cycle later than before, and the order of records within a
+  stream is unchanged. The pool and output unit tests (``make test-poolout``,
+  ``make sim-poolout``) and the top-level tests ``mem_qpsk``,
+  ``out_backpressure`` and ``random_a`` of both builds pass with it. The
+  throughput tests were not run on it.
 - Clock, bit deinterleaver: both whole builds used to miss first on its
   paths from the configuration and plan registers into the parity row
   store's staging words (by 187 ps and 171 ps). The placement of a parity
