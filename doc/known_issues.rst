@@ -353,8 +353,8 @@ Missed targets
   is seen a cycle later than before, and the order of records within a
   stream is unchanged. The pool and output unit tests (``make test-poolout``,
   ``make sim-poolout``) and the top-level tests ``mem_qpsk``,
-  ``out_backpressure`` and ``random_a`` of both builds pass with it. The
-  throughput tests were not run on it.
+  ``out_backpressure``, ``random_a`` and ``throughput`` of both builds pass
+  with it. The other top-level tests were not run on it.
 - Clock, bit deinterleaver: both whole builds used to miss first on its
   paths from the configuration and plan registers into the parity row
   store's staging words (by 187 ps and 171 ps). The placement of a parity
