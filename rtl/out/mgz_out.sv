@@ -85,6 +85,7 @@ module mgz_out
   logic [STREAMS-1:0][INDEX_W-1:0] issue_index_q;
   logic [STREAMS-1:0][INDEX_W-1:0] write_index_q;
   logic [STREAMS-1:0][INDEX_W-1:0] issue_next;
+  logic [STREAMS-1:0][INDEX_W-1:0] write_next;
   logic [STREAMS-1:0] ring_full;
   logic [STREAMS-1:0] eligible;
 
@@ -143,6 +144,7 @@ module mgz_out
   always_comb begin
     for (int t = 0; t < STREAMS; t++) begin
       issue_next[t] = ring_next(issue_index_q[t], regs_all_stream_cfg[t].out_ring_size);
+      write_next[t] = ring_next(write_index_q[t], regs_all_stream_cfg[t].out_ring_size);
       ring_full[t] = regs_all_stream_cfg[t].out_ring_size == '0 ||
           issue_next[t] == regs_all_stream_cfg[t].out_rd_index;
     end
@@ -398,9 +400,7 @@ module mgz_out
       if (done_active) begin
         case (done_phase_q)
           DONE_COMPLETE: begin
-            write_index_q[done_stream] <= ring_next(
-                write_index_q[done_stream], regs_all_stream_cfg[done_stream].out_ring_size
-            );
+            write_index_q[done_stream] <= write_next[done_stream];
             if (track_head.lost) begin
               done_phase_q <= DONE_LOST;
             end else if (track_head.frame_error) begin
