@@ -328,14 +328,17 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 222 ps (large, ``make synth-top``) and 23 ps (small,
+  builds still miss, by 222 ps (large, ``make synth-top``) and 177 ps (small,
   ``make synth-top-small``). The large build misses in the cell input, from
   the read pointer of the satellite FIFO's crossing (``rd_binary_q``) into
   its loss counters (``count_q``), through a gate that drives 44 loads and a
   ripple adder. The unit alone keeps 82 ps with ideal clocks (README,
   Synthesis). The
-  small build misses in the demapper (``csi_s1`` into ``weight_q``), which
-  keeps 119 ps alone. The whole-build
+  small build misses in the bit deinterleaver, from its configuration
+  (``cur_cfg_q``) into ``cur_pos_q``. On the RTL before the output unit's
+  write index was stepped ahead it had missed by 7 ps on that unit's path
+  from the write-response queue into ``write_index_q``, and before that by
+  23 ps in the demapper (``csi_s1`` into ``weight_q``). The whole-build
   figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
   and -102 ps, the small build then on the satellite FIFO's loss counters),
   so margins of this size are not firm. At the estimate the whole builds
