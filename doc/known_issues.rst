@@ -328,7 +328,7 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 222 ps (large, ``make synth-top``) and 177 ps (small,
+  builds still miss, by 189 ps (large, ``make synth-top``) and 177 ps (small,
   ``make synth-top-small``). The large build misses in the cell input, from
   the read pointer of the satellite FIFO's crossing (``rd_binary_q``) into
   its loss counters (``count_q``), through a gate that drives 44 loads and a
@@ -342,7 +342,7 @@ Missed targets
   figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
   and -102 ps, the small build then on the satellite FIFO's loss counters),
   so margins of this size are not firm. At the estimate the whole builds
-  keep only 11 ps (``make synth-top``) and 7 ps.
+  keep only 10 ps (``make synth-top``) and 7 ps.
 - Clock, output unit: the large build used to miss by 162 ps on the output
   unit's round-robin stream pick (``last_stream_q``), which selected the
   pool's done-list head and its frame record (``sub_frame_q``) on its way back

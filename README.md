@@ -155,9 +155,9 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +11 ps | `make synth-top` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +10 ps | `make synth-top` |
 | the same, whole small build | 0 ps or more | +2 ps | `make pnr-small` (its synthesis step) |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -222 ps (loss counters of the cell input's satellite FIFO, see the known issues) | `make synth-top` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -189 ps (loss counters of the cell input's satellite FIFO, see the known issues) | `make synth-top` |
 | the same, whole small build | 0 ps or more | -171 ps (bit deinterleaver parity staging) | `make pnr-small` (its synthesis step) |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 98.9% branches; every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 84.6 minutes, passed, with layout runs on the other six cores for its first 45 minutes (missed, see the known issues) | `.ci/run` |
@@ -201,7 +201,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
 | output | 9,194 | 1,390 | 1,263 | +160 | +266 | `make synth-out` |
-| whole large build | 1,102,857 | 179,172 | 588,012 (433,028) | +11 | -222 | `make synth-top` |
+| whole large build | 1,104,587 | 179,172 | 588,048 (433,028) | +10 | -189 | `make synth-top` |
 | whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
 
 The rows of the cell input, demapper, pool and sequencer come from the
