@@ -350,9 +350,8 @@ Missed targets
   ahead of the pop (``pick_stream_q``) and made by two priority encoders
   instead of a loop over rotated candidates, which had become a chain of
   some 40 gates. The netlist timed again outside synthesis
-  (``make synth-top-paths`` with ``PATH_UNITS=u_out``) gives the unit's worst
-  path at +187 ps, from the write-response queue's read pointer into
-  ``write_index_q``. A stream whose done queue fills while the unit is idle
+  (``make synth-top-paths`` with ``PATH_UNITS=u_out``) gives no path of the
+  unit below +312 ps. A stream whose done queue fills while the unit is idle
   is seen a cycle later than before, and the order of records within a
   stream is unchanged. The pool and output unit tests (``make test-poolout``,
   ``make sim-poolout``) and the top-level tests ``mem_qpsk``,
