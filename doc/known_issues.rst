@@ -98,13 +98,12 @@ Weaknesses
 
 These do not fail a test today.
 
-- Apart from the register tests, the top-level tests mostly read fields by
-  bit ranges typed into the code rather than by the testbench package's
-  masks, so ``make test-header`` does not cover those ranges.
-- ``make lint`` reads each build with its bound checkers, so a design signal
-  that only a checker reads is not reported as unused. A second Verilator
-  run of each build without the checkers would report it, at about the CPU
-  time of the present runs again.
+- ``make test-header`` compares the header with the testbench package, and
+  the register bench takes its named addresses, address functions and field
+  masks from that package. Its stream-context tests still give offsets,
+  masks and reset values as literals, so a drift there from the package is
+  not caught by that check. The top-level tests mostly read fields by bit
+  ranges typed into the code rather than by the package's masks.
 - The bit deinterleaver holds a header until the column-row frame before it
   on the same lane has left the column delay line, and the demapper gives the
   backlog back by refusing header and table beats. No cell is refused, so the
@@ -155,9 +154,6 @@ These do not fail a test today.
   constants. M70 mutates the wrap of the common FIFO, of which the queue is
   an instance, and the other lines of the short-frame fix carry M62 to M69
   (:doc:`verification`).
-- No mutant row was drawn from the lines that bound the input stalls inside
-  a frame (the first-touch hold, the parity drain order and the spare
-  closer for aborts).
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
@@ -203,52 +199,28 @@ These do not fail a test today.
   move that frame's report. This was read off the harness and not confirmed
   by a trace. It bears on how far the bounded proofs model the decoder, not
   on the RTL.
-- The demapper gives back a backlog only between frames, so 15 cycles of
-  bit deinterleaver stall inside a frame refuse a cell. Of the three stalls
-  left inside a frame (:doc:`architecture`, Cells refused inside a frame),
-  two have cases that the written bounds do not close. Both lanes closing
-  a strided band of ``Q = 135`` together, each with its next frame
-  started, leave 270 parity chunks for about 265 push slots before the
-  earlier next frame's parity, so its parity beat may be held for some
-  cycles. Two frames aborted after their table words back to back behind
-  such a drain hold the input for up to about 70 cycles at the second
-  abort, which refuses cells only if the other lane sends them meanwhile.
-  Neither case was run, and the figures are worked out, not measured.
-- A lane's drain with its next strided frame started takes turns with the
-  other lane's strided reads inside a frame, so that those reads keep ahead
-  of their writer. Beside a strided band of the other lane of more than
-  ``65 + b / 2`` chunks, where ``b`` is the beats that lane brings before the
-  deadline, the written bound leaves part of the drain for after the next
-  frame's first parity beat (35 chunks and about 70 cycles of held input at
-  ``Q = 135`` and ``b = 0``). No bench scenario reaches that case, and the
-  figures are worked out, not measured. The reader's own bound meets its
-  writer's pace with no margin when the drain's lane is idle, and rests on
-  the count in :doc:`architecture` and on ``drain_beside_strided``.
-- The bound checker's assertion on the spare closers (only an abort waits in
-  a lane's spare closer) restates the condition under which the queue writes
-  the spare closer, so it cannot fail on a fault in that condition. The
-  unit bench's reference of frame ends and the runs with aborts behind a
-  drain check the behaviour instead.
-- The row store's word constants (12 LLRs a word) are defined twice, in the
-  bit deinterleaver's package (``ROW_WORD_LLRS``) and in the row store
-  (``WORD_LLRS``), so a change to one must be made in the other.
-- The first-touch hold stops new picks while the chunk queue holds 48
-  chunks or more and the issue window holds an untouched group, which costs
-  the decoder issue cycles only then, non-first-touch circulants included.
-  No test raises it at the top level or measures that cost. The largest
-  chunk-queue count seen at the top level is 13 (``input_rate_onepass``,
-  ``TB_CONFIG=large``), so the bound of 52 that ``a_queue_bound`` asserts
-  rests on the count in :doc:`architecture`, not on a run that reaches it.
-  The decoder bench raises the hold at random in a quarter of the cycles
-  (``make test-decoder``, run ``large-hold``), and the hazard proofs hold
-  it off.
+- The bit deinterleaver's chunk queue of 64 entries is sized for the
+  first-touch reads of one short frame in the large build, 45 reads back to
+  back against at most 0.75 chunks a cycle from both lanes, which leaves up
+  to 34 chunks queued. Several short frames decoded back to back in one pass
+  each (a cap of 1 or bypass), all in the normal slot that a lane is
+  filling, could hold the pool longer. That case was neither worked out nor
+  run. In the small build a run reads the pool at most one cycle in four,
+  which leaves 0.75 of the cycles for chunks, exactly the most that both
+  lanes bring with 4096-QAM on the memory lane and the satellite port at
+  225 MHz.
+- The demapper gives back a backlog only between frames. A bit deinterleaver
+  stall on a cell inside a frame still refuses that cell at its input: a
+  chunk queue beyond 60 entries, the strided parity guard, or the close of a
+  frame aborted behind a draining frame, which waits for the drain. None of
+  these came up in the input-rate tests.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved. At most
   four words were queued in the unit bench at full pool rate
   (``test-inpath``), and no cell was refused in ``input_rate`` with both
-  lanes busy. The column-row drain with both lanes sharing the chunk queue
-  was not worked out.
+  lanes busy. The bound with both lanes sharing the chunk queue was not
+  worked out.
 - A column-row frame with one parity group completes a word with every LLR,
   so behind a long drain it could reach its own close with its own words still
   queued. Those words keep landing during its drain by design, but no bench
@@ -313,7 +285,7 @@ Missed targets
 --------------
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 52,292 flops (``make synth-bitdi``), against a target of
+  design and holds 52,265 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 
@@ -356,31 +328,35 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 162 ps (large, ``make synth-top``) and 35 ps (small,
-  ``make synth-top-small``). The large build misses on the output unit's
-  round-robin stream pick (``last_stream_q``), which selects the pool's
-  done-list head and its frame record (``sub_frame_q``) on its way back into
-  the output unit's ``record_q``. Each unit's own run times that loop only
-  against port delays. The loop already missed before the bit
-  deinterleaver's parity placement moved a stage ahead, by 104 ps in the
-  large build's netlist of that RTL (``make synth-top-paths`` with
-  ``PATH_UNITS=u_out``), behind the bit deinterleaver's 187 ps. The small
-  build misses in the bit deinterleaver, from its current lane configuration
-  (``cur_cfg_q``) through the input stall, whose net reaches 121 loads, back
-  into the select of the same register's next value. It used to miss first by 23 ps in the
-  demapper, from the channel-state weight (``csi_s1``) through the weight
-  product into ``weight_q``. That product now takes two stages, and the
-  demapper alone keeps 147 ps with ideal clocks (``make synth-demap``). The
-  whole-build figures move between runs of nearly the same RTL (release 1.1
-  gave -177 ps and -102 ps, the small build then on the satellite FIFO's loss
-  counters), so margins of this size are not firm. At the estimate the whole
-  builds keep only 10 ps and 16 ps, and the demapper alone 1 ps. The
-  demapper's latest path at the estimate runs from the input register's cell
-  payload (``tag_q``) into the class 2 unit's scaled inputs (``scaled_s1``),
-  logic that the two-stage weight product left alone. The RTL before that
-  change gave 101 ps there on the same path (``make synth-demap``), so the
-  synthesis tool's buffering of that payload varies by about 100 ps between
-  runs of nearly the same RTL.
+  builds still miss, by 189 ps (large, ``make synth-top``) and 177 ps (small,
+  ``make synth-top-small``). The large build misses in the cell input, from
+  the read pointer of the satellite FIFO's crossing (``rd_binary_q``) into
+  its loss counters (``count_q``), through a gate that drives 44 loads and a
+  ripple adder. The unit alone keeps 82 ps with ideal clocks (README,
+  Synthesis). The
+  small build misses in the bit deinterleaver, from its configuration
+  (``cur_cfg_q``) into ``cur_pos_q``. On the RTL before the output unit's
+  write index was stepped ahead it had missed by 7 ps on that unit's path
+  from the write-response queue into ``write_index_q``, and before that by
+  23 ps in the demapper (``csi_s1`` into ``weight_q``). The whole-build
+  figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
+  and -102 ps, the small build then on the satellite FIFO's loss counters),
+  so margins of this size are not firm. At the estimate the whole builds
+  keep only 10 ps (``make synth-top``) and 7 ps.
+- Clock, output unit: the large build used to miss by 162 ps on the output
+  unit's round-robin stream pick (``last_stream_q``), which selected the
+  pool's done-list head and its frame record (``sub_frame_q``) on its way back
+  into the output unit's ``record_q``. The pick is now registered a cycle
+  ahead of the pop (``pick_stream_q``) and made by two priority encoders
+  instead of a loop over rotated candidates, which had become a chain of
+  some 40 gates. The netlist timed again outside synthesis
+  (``make synth-top-paths`` with ``PATH_UNITS=u_out``) gives no path of the
+  unit below +312 ps. A stream whose done queue fills while the unit is idle
+  is seen a cycle later than before, and the order of records within a
+  stream is unchanged. The pool and output unit tests (``make test-poolout``,
+  ``make sim-poolout``) and the top-level tests ``mem_qpsk``,
+  ``out_backpressure``, ``random_a`` and ``throughput`` of both builds pass
+  with it. The other top-level tests were not run on it.
 - Clock, bit deinterleaver: both whole builds used to miss first on its
   paths from the configuration and plan registers into the parity row
   store's staging words (by 187 ps and 171 ps). The placement of a parity
@@ -393,13 +369,7 @@ Missed targets
   small one. That timing leaves out the buffer trees that synthesis
   assumes on wide fan-outs, and the synthesis run's own report of the small
   build has no path below -23 ps. Whether that path missed before the
-  change was not measured, because the staging paths hid it. In the small
-  build's netlist with the demapper's two-stage weight product, the same
-  timing (``PATH_UNITS="u_demap u_bitdi"``) gives the unit's worst path from
-  the column-row unit's column count (``columns_q``) through its stall into
-  the enables of its chunk slots (``slot_q``), at -208 ps, through nets of
-  up to 232 loads, while the synthesis run's own report has no path below
-  -35 ps. The demapper's worst path in that timing keeps 135 ps. The unit
+  change was not measured, because the staging paths hid it. The unit
   alone keeps 112 ps with ideal clocks (``make synth-bitdi``).
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's

@@ -85,6 +85,7 @@ module mgz_out
   logic [STREAMS-1:0][INDEX_W-1:0] issue_index_q;
   logic [STREAMS-1:0][INDEX_W-1:0] write_index_q;
   logic [STREAMS-1:0][INDEX_W-1:0] issue_next;
+  logic [STREAMS-1:0][INDEX_W-1:0] write_next;
   logic [STREAMS-1:0] ring_full;
   logic [STREAMS-1:0] eligible;
 
@@ -92,6 +93,11 @@ module mgz_out
   logic [STREAM_IDX_W-1:0] last_stream_q;
   logic [STREAM_IDX_W-1:0] pick_stream;
   logic pick_found;
+  logic [STREAMS-1:0] eligible_above;
+  logic [STREAM_IDX_W-1:0] pick_above;
+  logic [STREAM_IDX_W-1:0] pick_first;
+  logic [STREAM_IDX_W-1:0] pick_stream_q;
+  logic pick_found_q;
   logic start_p0;
 
   // record being written
@@ -138,14 +144,15 @@ module mgz_out
   always_comb begin
     for (int t = 0; t < STREAMS; t++) begin
       issue_next[t] = ring_next(issue_index_q[t], regs_all_stream_cfg[t].out_ring_size);
+      write_next[t] = ring_next(write_index_q[t], regs_all_stream_cfg[t].out_ring_size);
       ring_full[t] = regs_all_stream_cfg[t].out_ring_size == '0 ||
           issue_next[t] == regs_all_stream_cfg[t].out_rd_index;
     end
   end
 
-  // Ring room is registered, a cycle late. A pick leaves the idle record
-  // state for at least two cycles, so no pick sees the stale room of the
-  // stream picked before it.
+  // Ring room is registered, a cycle late, and the pick is registered after
+  // it. A pick leaves the idle record state for at least three cycles, so no
+  // pick sees the stale room of the stream picked before it.
   logic [STREAMS-1:0] ring_full_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,44 +169,60 @@ module mgz_out
     end
   end
 
-  // round robin from the stream after the last one served
+  // Round robin from the stream after the last one served, as two priority
+  // encoders side by side. A loop over the rotated candidates synthesized
+  // into a chain of some 40 gates in the whole build.
   always_comb begin
-    pick_found  = 1'b0;
-    pick_stream = last_stream_q;
-    for (int n = 1; n <= STREAMS; n++) begin
-      int unsigned candidate;
-      candidate = 32'(last_stream_q) + n;
-      if (candidate >= STREAMS) begin
-        candidate = candidate - STREAMS;
+    for (int t = 0; t < STREAMS; t++) begin
+      eligible_above[t] = eligible[t] && STREAM_IDX_W'(t) > last_stream_q;
+    end
+    pick_above = '0;
+    pick_first = '0;
+    for (int t = STREAMS - 1; t >= 0; t--) begin
+      if (eligible_above[t]) begin
+        pick_above = STREAM_IDX_W'(t);
       end
-      for (int t = 0; t < STREAMS; t++) begin
-        if (!pick_found && candidate == t && eligible[t]) begin
-          pick_found  = 1'b1;
-          pick_stream = STREAM_IDX_W'(t);
-        end
+      if (eligible[t]) begin
+        pick_first = STREAM_IDX_W'(t);
       end
+    end
+    pick_found  = |eligible;
+    pick_stream = |eligible_above ? pick_above : pick_first;
+  end
+
+  // The pick is made a cycle ahead, so that the pop and the done-list head
+  // read start from flops and the round robin stays out of the loop through
+  // the pool. A stream found ready stays ready until this unit pops it, since
+  // its ring room only grows while the record state is idle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_found_q  <= 1'b0;
+      pick_stream_q <= '0;
+    end else begin
+      pick_found_q  <= pick_found;
+      pick_stream_q <= pick_stream;
     end
   end
 
-  assign start_p0 = record_state_q == REC_IDLE && pick_found && 32'(track_count_q) < TRACK_DEPTH;
+  assign start_p0 = record_state_q == REC_IDLE && pick_found_q && 32'(track_count_q) < TRACK_DEPTH;
   assign out_pool_pop_valid = start_p0;
-  assign out_pool_pop_stream = STREAM_W'(pick_stream);
+  assign out_pool_pop_stream = STREAM_W'(pick_stream_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_stream_q <= '0;
       issue_index_q <= '0;
     end else if (start_p0) begin
-      last_stream_q <= pick_stream;
-      issue_index_q[pick_stream] <= issue_next[pick_stream];
+      last_stream_q <= pick_stream_q;
+      issue_index_q[pick_stream_q] <= issue_next[pick_stream_q];
     end
   end
 
   always_ff @(posedge clk) begin
     if (start_p0) begin
       record_q <= pool_out_head;
-      record_base_q <= regs_all_stream_cfg[pick_stream].out_ring_base;
-      record_index_q <= issue_index_q[pick_stream];
+      record_base_q <= regs_all_stream_cfg[pick_stream_q].out_ring_base;
+      record_index_q <= issue_index_q[pick_stream_q];
     end
   end
 
@@ -377,9 +400,7 @@ module mgz_out
       if (done_active) begin
         case (done_phase_q)
           DONE_COMPLETE: begin
-            write_index_q[done_stream] <= ring_next(
-                write_index_q[done_stream], regs_all_stream_cfg[done_stream].out_ring_size
-            );
+            write_index_q[done_stream] <= write_next[done_stream];
             if (track_head.lost) begin
               done_phase_q <= DONE_LOST;
             end else if (track_head.frame_error) begin

@@ -32,7 +32,7 @@ ASAP7 with a 225 MHz satellite port clock.
 ## Use
 
 ```
-make lint      # Verible format check, Verilator -Wall and slang on both builds and their checkers
+make lint      # Verible format check, Verilator -Wall and slang on both builds
 make format    # format every SystemVerilog file with rtl/lint/verible_format.flags
 make test      # model self-tests, unit benches and top-level tests
 make elab      # synthesis-tool check for latches, loops and undriven nets
@@ -82,12 +82,10 @@ both builds:
   header and tables read ahead while the current frame streams;
 - one cell a cycle into the demapper and the bit deinterleaver for the whole
   of every frame, normal or short, on both lanes at once: a first-touch run of
-  the decoder reads the pool once, the chunk queue holds 64 chunks and holds
-  back first touches from 48 on, a lane's parity drain goes first once its
-  next frame has started, an abort behind a drain waits in a spare closer, and
-  the demapper takes header and table beats only once its queue has caught
-  up, so the stalls behind the pool and behind column-row headers are given
-  back between frames;
+  the decoder reads the pool once, the chunk queue holds 64 chunks, and the
+  demapper takes header and table beats only once its queue has caught up, so
+  the stalls behind the pool and behind column-row headers are given back
+  between frames;
 - demapping of QPSK, 8PSK, 16APSK and 32APSK by exhaustive search over loaded
   points and of square QAM from 16 to 4096 points, with channel-state and
   noise weighting and 6-bit symmetric saturation, in normal and short frames;
@@ -152,15 +150,15 @@ a top-level test in the large build.
 | cells refused at the demapper input inside a frame, rotated frames of every size on the memory lane while the satellite lane is busy | none | none in either build | `make test-top-input_rate_rotated` |
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, 53 short frames on every stream of the build: square QPSK to 4096-QAM, 8PSK to 32APSK and the four rotated sizes on the memory lane, the nine satellite modulations back to back at one cell a satellite cycle | none | none in either build (header and table beats refused between frames: 110 at each input) | `make test-top-input_rate_short` |
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, short 4096-QAM frames of one pass each (CAP 1 or bypass) back to back on the memory lane, filling quarters of normal slots whose other quarters are being decoded, while the satellite port sends at one cell a satellite cycle: 56 frames small (two cases of 28, the memory stream capped in one and in bypass in the other), 48 large | none | none in either build (659 cycles of chunk backpressure from the pool large, 36 and 45 small) | `make test-top-input_rate_onepass` |
-| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 308 of 308 | `make test-header` |
+| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 306 of 306 | `make test-header` |
 | rotated raw bit metrics of the model by the row and column method against every point's full metric, random and extreme cells, weights and bases | equal bit for bit | equal | `make model-test` |
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +4 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +16 ps | `make synth-top-small` |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -187 ps (bit deinterleaver parity staging, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -35 ps (bit deinterleaver input stall, see the known issues) | `make synth-top-small` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +10 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +2 ps | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -189 ps (loss counters of the cell input's satellite FIFO, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -171 ps (bit deinterleaver parity staging) | `make pnr-small` (its synthesis step) |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 98.9% branches; every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 84.6 minutes, passed, with layout runs on the other six cores for its first 45 minutes (missed, see the known issues) | `.ci/run` |
 
@@ -196,29 +194,26 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | --- | --- | --- | --- | --- | --- | --- |
 | registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
 | cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
-| demapper | 222,620 | 39,429 | 31,275 | +1 | +147 | `make synth-demap` |
-| bit deinterleaver | 217,623 | 52,292 | 51,739 (20,410) | +42 | +99 | `make synth-bitdi` |
+| demapper | 222,206 | 39,409 | 31,241 | +101 | +119 | `make synth-demap` |
+| bit deinterleaver | 217,830 | 52,160 | 51,762 (20,410) | +13 | +121 | `make synth-bitdi` |
 | pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
-| sequencer | 11,239 | 2,330 | 1,761 | +2 | +57 | `make synth-seq` |
+| sequencer | 11,482 | 2,329 | 1,790 | +31 | +46 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
-| output | 9,370 | 1,386 | 1,288 | +190 | +133 | `make synth-out` |
-| whole large build | 1,099,248 | 178,342 | 587,672 (433,028) | +4 | -187 | `make synth-top` |
-| whole small build | 777,285 | 143,387 | 425,570 (314,403) | +16 | -35 | `make synth-top-small` |
+| output | 9,194 | 1,390 | 1,263 | +160 | +266 | `make synth-out` |
+| whole large build | 1,104,587 | 179,172 | 588,048 (433,028) | +10 | -189 | `make synth-top` |
+| whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
 
-The rows of the cell input, demapper and pool come from the synthesis steps
-of their layout runs (`make pnr-<unit>`, the same script and settings as
-`make synth-<unit>`) on the final RTL, the sequencer's and the bit
-deinterleaver's from `make synth-seq` and `make synth-bitdi` on the RTL with
-the parity drain order beside strided reads and the sequencer's hold read
-from filled window slots only (neither unit was laid out again,
-and the whole builds were not synthesized again after it), the whole
+The rows of the cell input, demapper, pool and sequencer come from the
+synthesis steps of their layout runs (`make pnr-<unit>`, the same script and
+settings as `make synth-<unit>`) on the final RTL, the bit deinterleaver's
+from `make synth-bitdi` on the same RTL, the whole
 large build's from `make synth-top` and the whole small build's from the
 synthesis step of `make pnr-small`. The register block's row comes from `make
 synth-regs` on the RTL of release 1.1, which has not changed since, the BCH
-decoder's from `make synth-bch` on the final RTL, and the LDPC core's and the
-output unit's rows from the run of `make synth` of release 1.0, whose RTL for
-them is unchanged. The BCH decoder's output queue became an instance of the
+decoder's and the output unit's from `make synth-bch` and `make synth-out` on
+the final RTL, and the LDPC core's row from the run of `make synth` of release
+1.0, whose RTL for it is unchanged. The BCH decoder's output queue became an instance of the
 common FIFO after the whole builds were synthesized and laid out, which added
 723 flops (179,166 cells and 9,821 flops before). Every run uses
 the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
@@ -226,9 +221,9 @@ clock at the registers. Every unit meets the clock alone, with ideal clocks
 too. The rotated class doubles the demapper (107,020 cells and 20,871 flops
 before it). The 64-entry chunk queue moved the bit deinterleaver's chunk
 queue from flops into three register-file macros. With ideal clocks the whole
-small build misses on the bit deinterleaver's input stall, which reloads the
-unit's current lane configuration. The ideal-clock misses of both whole builds
-are listed in `doc/known_issues.rst`.
+large build misses on the cell input's path from the satellite FIFO's read
+pointer into its loss counters, and the small build's row is of older RTL.
+The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
 
