@@ -98,12 +98,13 @@ Weaknesses
 
 These do not fail a test today.
 
-- ``make test-header`` compares the header with the testbench package, and
-  the register bench takes its named addresses, address functions and field
-  masks from that package. Its stream-context tests still give offsets,
-  masks and reset values as literals, so a drift there from the package is
-  not caught by that check. The top-level tests mostly read fields by bit
-  ranges typed into the code rather than by the package's masks.
+- Apart from the register tests, the top-level tests mostly read fields by
+  bit ranges typed into the code rather than by the testbench package's
+  masks, so ``make test-header`` does not cover those ranges.
+- ``make lint`` reads each build with its bound checkers, so a design signal
+  that only a checker reads is not reported as unused. A second Verilator
+  run of each build without the checkers would report it, at about the CPU
+  time of the present runs again.
 - The bit deinterleaver holds a header until the column-row frame before it
   on the same lane has left the column delay line, and the demapper gives the
   backlog back by refusing header and table beats. No cell is refused, so the
@@ -154,6 +155,9 @@ These do not fail a test today.
   constants. M70 mutates the wrap of the common FIFO, of which the queue is
   an instance, and the other lines of the short-frame fix carry M62 to M69
   (:doc:`verification`).
+- No mutant row was drawn from the lines that bound the input stalls inside
+  a frame (the first-touch hold, the parity drain order and the spare
+  closer for aborts).
 - The hazard share at the top level takes the sequencer's own class of each
   idle cycle from its checker. The issue share is counted from hard-decision
   writes, apart from the sequencer's bookkeeping.
@@ -199,28 +203,52 @@ These do not fail a test today.
   move that frame's report. This was read off the harness and not confirmed
   by a trace. It bears on how far the bounded proofs model the decoder, not
   on the RTL.
-- The bit deinterleaver's chunk queue of 64 entries is sized for the
-  first-touch reads of one short frame in the large build, 45 reads back to
-  back against at most 0.75 chunks a cycle from both lanes, which leaves up
-  to 34 chunks queued. Several short frames decoded back to back in one pass
-  each (a cap of 1 or bypass), all in the normal slot that a lane is
-  filling, could hold the pool longer. That case was neither worked out nor
-  run. In the small build a run reads the pool at most one cycle in four,
-  which leaves 0.75 of the cycles for chunks, exactly the most that both
-  lanes bring with 4096-QAM on the memory lane and the satellite port at
-  225 MHz.
-- The demapper gives back a backlog only between frames. A bit deinterleaver
-  stall on a cell inside a frame still refuses that cell at its input: a
-  chunk queue beyond 60 entries, the strided parity guard, or the close of a
-  frame aborted behind a draining frame, which waits for the drain. None of
-  these came up in the input-rate tests.
+- The demapper gives back a backlog only between frames, so 15 cycles of
+  bit deinterleaver stall inside a frame refuse a cell. Of the three stalls
+  left inside a frame (:doc:`architecture`, Cells refused inside a frame),
+  two have cases that the written bounds do not close. Both lanes closing
+  a strided band of ``Q = 135`` together, each with its next frame
+  started, leave 270 parity chunks for about 265 push slots before the
+  earlier next frame's parity, so its parity beat may be held for some
+  cycles. Two frames aborted after their table words back to back behind
+  such a drain hold the input for up to about 70 cycles at the second
+  abort, which refuses cells only if the other lane sends them meanwhile.
+  Neither case was run, and the figures are worked out, not measured.
+- A lane's drain with its next strided frame started takes turns with the
+  other lane's strided reads inside a frame, so that those reads keep ahead
+  of their writer. Beside a strided band of the other lane of more than
+  ``65 + b / 2`` chunks, where ``b`` is the beats that lane brings before the
+  deadline, the written bound leaves part of the drain for after the next
+  frame's first parity beat (35 chunks and about 70 cycles of held input at
+  ``Q = 135`` and ``b = 0``). No bench scenario reaches that case, and the
+  figures are worked out, not measured. The reader's own bound meets its
+  writer's pace with no margin when the drain's lane is idle, and rests on
+  the count in :doc:`architecture` and on ``drain_beside_strided``.
+- The bound checker's assertion on the spare closers (only an abort waits in
+  a lane's spare closer) restates the condition under which the queue writes
+  the spare closer, so it cannot fail on a fault in that condition. The
+  unit bench's reference of frame ends and the runs with aborts behind a
+  drain check the behaviour instead.
+- The row store's word constants (12 LLRs a word) are defined twice, in the
+  bit deinterleaver's package (``ROW_WORD_LLRS``) and in the row store
+  (``WORD_LLRS``), so a change to one must be made in the other.
+- The first-touch hold stops new picks while the chunk queue holds 48
+  chunks or more and the issue window holds an untouched group, which costs
+  the decoder issue cycles only then, non-first-touch circulants included.
+  No test raises it at the top level or measures that cost. The largest
+  chunk-queue count seen at the top level is 13 (``input_rate_onepass``,
+  ``TB_CONFIG=large``), so the bound of 52 that ``a_queue_bound`` asserts
+  rests on the count in :doc:`architecture`, not on a run that reaches it.
+  The decoder bench raises the hold at random in a quarter of the cycles
+  (``make test-decoder``, run ``large-hold``), and the hazard proofs hold
+  it off.
 - The bit deinterleaver's parity word queues cover a drain of about 160
   cycles after a close for the fastest frames (short 8PSK and 16APSK 2/3,
   ``Q = 15``). That the drains stay below it is measured, not proved. At most
   four words were queued in the unit bench at full pool rate
   (``test-inpath``), and no cell was refused in ``input_rate`` with both
-  lanes busy. The bound with both lanes sharing the chunk queue was not
-  worked out.
+  lanes busy. The column-row drain with both lanes sharing the chunk queue
+  was not worked out.
 - A column-row frame with one parity group completes a word with every LLR,
   so behind a long drain it could reach its own close with its own words still
   queued. Those words keep landing during its drain by design, but no bench
@@ -285,7 +313,7 @@ Missed targets
 --------------
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 52,265 flops (``make synth-bitdi``), against a target of
+  design and holds 52,292 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 
@@ -369,7 +397,13 @@ Missed targets
   small one. That timing leaves out the buffer trees that synthesis
   assumes on wide fan-outs, and the synthesis run's own report of the small
   build has no path below -23 ps. Whether that path missed before the
-  change was not measured, because the staging paths hid it. The unit
+  change was not measured, because the staging paths hid it. In the small
+  build's netlist with the demapper's two-stage weight product, the same
+  timing (``PATH_UNITS="u_demap u_bitdi"``) gives the unit's worst path from
+  the column-row unit's column count (``columns_q``) through its stall into
+  the enables of its chunk slots (``slot_q``), at -208 ps, through nets of
+  up to 232 loads, while the synthesis run's own report has no path below
+  -35 ps. The demapper's worst path in that timing keeps 135 ps. The unit
   alone keeps 112 ps with ideal clocks (``make synth-bitdi``).
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's

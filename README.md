@@ -32,7 +32,7 @@ ASAP7 with a 225 MHz satellite port clock.
 ## Use
 
 ```
-make lint      # Verible format check, Verilator -Wall and slang on both builds
+make lint      # Verible format check, Verilator -Wall and slang on both builds and their checkers
 make format    # format every SystemVerilog file with rtl/lint/verible_format.flags
 make test      # model self-tests, unit benches and top-level tests
 make elab      # synthesis-tool check for latches, loops and undriven nets
@@ -82,10 +82,12 @@ both builds:
   header and tables read ahead while the current frame streams;
 - one cell a cycle into the demapper and the bit deinterleaver for the whole
   of every frame, normal or short, on both lanes at once: a first-touch run of
-  the decoder reads the pool once, the chunk queue holds 64 chunks, and the
-  demapper takes header and table beats only once its queue has caught up, so
-  the stalls behind the pool and behind column-row headers are given back
-  between frames;
+  the decoder reads the pool once, the chunk queue holds 64 chunks and holds
+  back first touches from 48 on, a lane's parity drain goes first once its
+  next frame has started, an abort behind a drain waits in a spare closer, and
+  the demapper takes header and table beats only once its queue has caught
+  up, so the stalls behind the pool and behind column-row headers are given
+  back between frames;
 - demapping of QPSK, 8PSK, 16APSK and 32APSK by exhaustive search over loaded
   points and of square QAM from 16 to 4096 points, with channel-state and
   noise weighting and 6-bit symmetric saturation, in normal and short frames;
@@ -150,7 +152,7 @@ a top-level test in the large build.
 | cells refused at the demapper input inside a frame, rotated frames of every size on the memory lane while the satellite lane is busy | none | none in either build | `make test-top-input_rate_rotated` |
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, 53 short frames on every stream of the build: square QPSK to 4096-QAM, 8PSK to 32APSK and the four rotated sizes on the memory lane, the nine satellite modulations back to back at one cell a satellite cycle | none | none in either build (header and table beats refused between frames: 110 at each input) | `make test-top-input_rate_short` |
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, short 4096-QAM frames of one pass each (CAP 1 or bypass) back to back on the memory lane, filling quarters of normal slots whose other quarters are being decoded, while the satellite port sends at one cell a satellite cycle: 56 frames small (two cases of 28, the memory stream capped in one and in bypass in the other), 48 large | none | none in either build (659 cycles of chunk backpressure from the pool large, 36 and 45 small) | `make test-top-input_rate_onepass` |
-| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 306 of 306 | `make test-header` |
+| defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 308 of 308 | `make test-header` |
 | rotated raw bit metrics of the model by the row and column method against every point's full metric, random and extreme cells, weights and bases | equal bit for bit | equal | `make model-test` |
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
@@ -194,10 +196,10 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | --- | --- | --- | --- | --- | --- | --- |
 | registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
 | cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
-| demapper | 222,206 | 39,409 | 31,241 | +101 | +119 | `make synth-demap` |
-| bit deinterleaver | 217,830 | 52,160 | 51,762 (20,410) | +13 | +121 | `make synth-bitdi` |
+| demapper | 222,620 | 39,429 | 31,275 | +1 | +147 | `make synth-demap` |
+| bit deinterleaver | 217,623 | 52,292 | 51,739 (20,410) | +42 | +99 | `make synth-bitdi` |
 | pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
-| sequencer | 11,482 | 2,329 | 1,790 | +31 | +46 | `make synth-seq` |
+| sequencer | 11,239 | 2,330 | 1,761 | +2 | +57 | `make synth-seq` |
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
 | output | 9,194 | 1,390 | 1,263 | +160 | +266 | `make synth-out` |
