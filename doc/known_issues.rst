@@ -356,55 +356,40 @@ Missed targets
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners
   after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss, by 189 ps (large, ``make synth-top``) and 177 ps (small,
-  ``make synth-top-small``). The large build misses in the cell input, from
-  the read pointer of the satellite FIFO's crossing (``rd_binary_q``) into
-  its loss counters (``count_q``), through a gate that drives 44 loads and a
-  ripple adder. The unit alone keeps 82 ps with ideal clocks (README,
-  Synthesis). The
-  small build misses in the bit deinterleaver, from its configuration
-  (``cur_cfg_q``) into ``cur_pos_q``. On the RTL before the output unit's
-  write index was stepped ahead it had missed by 7 ps on that unit's path
-  from the write-response queue into ``write_index_q``, and before that by
-  23 ps in the demapper (``csi_s1`` into ``weight_q``). The whole-build
-  figures move between runs of nearly the same RTL (release 1.1 gave -177 ps
-  and -102 ps, the small build then on the satellite FIFO's loss counters),
-  so margins of this size are not firm. At the estimate the whole builds
-  keep only 10 ps (``make synth-top``) and 7 ps.
-- Clock, output unit: the large build used to miss by 162 ps on the output
-  unit's round-robin stream pick (``last_stream_q``), which selected the
-  pool's done-list head and its frame record (``sub_frame_q``) on its way back
-  into the output unit's ``record_q``. The pick is now registered a cycle
-  ahead of the pop (``pick_stream_q``) and made by two priority encoders
-  instead of a loop over rotated candidates, which had become a chain of
-  some 40 gates. The netlist timed again outside synthesis
-  (``make synth-top-paths`` with ``PATH_UNITS=u_out``) gives no path of the
-  unit below +312 ps. A stream whose done queue fills while the unit is idle
-  is seen a cycle later than before, and the order of records within a
-  stream is unchanged. The pool and output unit tests (``make test-poolout``,
-  ``make sim-poolout``) and the top-level tests ``mem_qpsk``,
-  ``out_backpressure``, ``random_a`` and ``throughput`` of both builds pass
-  with it. The other top-level tests were not run on it.
-- Clock, bit deinterleaver: both whole builds used to miss first on its
-  paths from the configuration and plan registers into the parity row
-  store's staging words (by 187 ps and 171 ps). The placement of a parity
-  beat is now registered a stage ahead, and neither build's worst path is
-  there any more. The netlists timed again outside synthesis
-  (``make synth-top-paths`` and ``make synth-top-small-paths`` with
-  ``PATH_UNITS=u_bitdi``) give the unit's worst path from the reorder bit of
-  ``cfg_q`` through the column-row unit's stall into the enables of its end
-  slots (``end_slot_q``), at +45 ps in the large build and -87 ps in the
-  small one. That timing leaves out the buffer trees that synthesis
-  assumes on wide fan-outs, and the synthesis run's own report of the small
-  build has no path below -23 ps. Whether that path missed before the
-  change was not measured, because the staging paths hid it. In the small
-  build's netlist with the demapper's two-stage weight product, the same
-  timing (``PATH_UNITS="u_demap u_bitdi"``) gives the unit's worst path from
-  the column-row unit's column count (``columns_q``) through its stall into
-  the enables of its chunk slots (``slot_q``), at -208 ps, through nets of
-  up to 232 loads, while the synthesis run's own report has no path below
-  -35 ps. The demapper's worst path in that timing keeps 135 ps. The unit
-  alone keeps 112 ps with ideal clocks (``make synth-bitdi``).
+  builds still miss on the final RTL, by 77 ps (large, ``make synth-top``)
+  and 61 ps (small, the synthesis step of ``make pnr-small``). The large
+  build misses in the cell input, from the read pointer of the satellite
+  FIFO's crossing (``rd_binary_q``) into its loss counters (``count_q``),
+  through a gate that drives 44 loads and a ripple adder. The small build
+  misses in the bit deinterleaver's column-row merge (``out_count_q`` into
+  ``free_second_index_q``). Two rounds of RTL changes took the paths that
+  missed first off the worst list. The parity placement of the bit
+  deinterleaver is registered a stage ahead of the row store's staging
+  words (both builds missed there by 187 ps and 171 ps), the demapper's
+  weight product takes two stages (the small build then missed there by
+  23 ps), and the output unit's round-robin stream pick is registered a
+  cycle ahead of its pop and made by two priority encoders (the large build
+  then missed there by 162 ps). Those paths now keep at least +312 ps (output
+  unit) and +135 ps (demapper) when the whole netlists are timed again
+  outside synthesis (``make synth-top-paths``, ``make
+  synth-top-small-paths``). The best whole-build figures measured on the
+  way were -7 ps small (``make synth-top-small`` on intermediate RTL with
+  the parity placement and the registered stream pick, before the output
+  unit's write indices were stepped ahead and before the input-stall
+  fixes) and -77 ps large (the final RTL). The whole-build figures move by
+  up to about 170 ps between runs of nearly the same RTL, on paths of units that meet the clock alone, so margins of this
+  size are not firm. At the estimate the whole builds keep only 3 ps and
+  16 ps. A stream whose done queue fills while the output unit is idle is
+  seen a cycle later than before, which no test or target depends on.
+- Clock, bit deinterleaver: re-timing the small build's netlist outside
+  synthesis (``make synth-top-small-paths`` with ``PATH_UNITS=u_bitdi``)
+  gives the column-row unit's paths from its column count (``columns_q``)
+  and reorder bit through its stall into the enables of its chunk and end
+  slots at up to -208 ps, through nets of up to 232 loads, while the
+  synthesis run's own report has no path below -61 ps. That timing leaves
+  out the buffer trees that synthesis assumes on wide fan-outs. Registering
+  each column's in-use bit would take the enables off the stall path, and
+  was not done.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

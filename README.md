@@ -157,10 +157,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +10 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +2 ps | `make pnr-small` (its synthesis step) |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -189 ps (loss counters of the cell input's satellite FIFO, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -171 ps (bit deinterleaver parity staging) | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +3 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +16 ps | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -77 ps (loss counters of the cell input's satellite FIFO, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -61 ps (bit deinterleaver, column-row merge, see the known issues) | `make pnr-small` (its synthesis step) |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.4% lines, 98.9% branches; every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 84.6 minutes, passed, with layout runs on the other six cores for its first 45 minutes (missed, see the known issues) | `.ci/run` |
 
@@ -203,29 +203,26 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
 | BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
 | output | 9,194 | 1,390 | 1,263 | +160 | +266 | `make synth-out` |
-| whole large build | 1,104,587 | 179,172 | 588,048 (433,028) | +10 | -189 | `make synth-top` |
-| whole small build | 770,037 | 142,541 | 424,905 (314,403) | +2 | -171 | `make pnr-small` (its synthesis step) |
+| whole large build | 1,103,123 | 179,222 | 588,075 (433,028) | +3 | -77 | `make synth-top` |
+| whole small build | 778,035 | 143,419 | 425,759 (314,403) | +16 | -61 | `make pnr-small` (its synthesis step) |
 
-The rows of the cell input, demapper, pool and sequencer come from the
-synthesis steps of their layout runs (`make pnr-<unit>`, the same script and
-settings as `make synth-<unit>`) on the final RTL, the bit deinterleaver's
-from `make synth-bitdi` on the same RTL, the whole
-large build's from `make synth-top` and the whole small build's from the
-synthesis step of `make pnr-small`. The register block's row comes from `make
-synth-regs` on the RTL of release 1.1, which has not changed since, the BCH
-decoder's and the output unit's from `make synth-bch` and `make synth-out` on
-the final RTL, and the LDPC core's row from the run of `make synth` of release
-1.0, whose RTL for it is unchanged. The BCH decoder's output queue became an instance of the
-common FIFO after the whole builds were synthesized and laid out, which added
-723 flops (179,166 cells and 9,821 flops before). Every run uses
-the constraints of `syn/mgz.sdc`, in which port delays count from a virtual
-clock at the registers. Every unit meets the clock alone, with ideal clocks
-too. The rotated class doubles the demapper (107,020 cells and 20,871 flops
-before it). The 64-entry chunk queue moved the bit deinterleaver's chunk
-queue from flops into three register-file macros. With ideal clocks the whole
-large build misses on the cell input's path from the satellite FIFO's read
-pointer into its loss counters, and the small build's row is of older RTL.
-The ideal-clock misses are listed in `doc/known_issues.rst`.
+The rows of the cell input, demapper, bit deinterleaver, sequencer, BCH
+decoder and output unit come from the synthesis steps of their layout runs
+(`make pnr-<unit>`, the same script and settings as `make synth-<unit>`) on
+the final RTL, the whole large build's from `make synth-top` and the whole
+small build's from the synthesis step of `make pnr-small`, both on the final
+RTL. The pool's row comes from the synthesis step of `make pnr-pool` and the
+register block's from `make synth-regs`, both on the RTL of release 1.1,
+whose logic in those units has not changed since, and the LDPC core's from
+the run of `make synth` of release 1.0, whose RTL for it is unchanged. Every
+run uses the constraints of `syn/mgz.sdc`, in which port delays count from a
+virtual clock at the registers. Every unit meets the clock alone, with ideal
+clocks too. The rotated class doubles the demapper (107,020 cells and 20,871
+flops before it). The 64-entry chunk queue moved the bit deinterleaver's
+chunk queue from flops into three register-file macros. With ideal clocks
+the whole large build misses on the cell input's path from the satellite
+FIFO's read pointer into its loss counters, and the small build in the bit
+deinterleaver's column-row merge. The ideal-clock misses are listed in `doc/known_issues.rst`.
 
 ### Layout
 
@@ -251,30 +248,28 @@ whole small build needs up to 13 GB of memory, so `make pnr` lays it out
 alone on six cores and then the units three at a time, three threads each.
 
 Slacks are the worst over each corner's paths, in ps. The rows of the
-sequencer, cell input, register block, demapper, pool, bit deinterleaver and
-whole small build come from runs of their own make targets on the final RTL
-(two to five threads each, side by side with other work), apart from the BCH
-decoder's output queue, which became an instance of the common FIFO after the
-whole small build was laid out. The rows of the output unit, the BCH decoder
-and the LDPC core come from the one run of `make pnr` of release 1.0, which
-passed in 103 minutes on six cores of an 8-core machine and left 3.4 GB in
-`build/pnr`. The RTL of the output unit and the LDPC core is unchanged since,
-and the BCH decoder's layout has not been run with its new output queue.
-Each row's make
+output unit, sequencer, cell input, demapper, BCH decoder, bit deinterleaver
+and whole small build come from runs of their own make targets on the final
+RTL (two to four threads each, side by side with other work). The rows of
+the register block and the pool come from such runs on the RTL of release
+1.1, whose logic in those units has not changed since, and the LDPC core's
+from the one run of `make pnr` of release 1.0, which passed in 103 minutes on
+six cores of an 8-core machine and left 3.4 GB in `build/pnr`; its RTL is
+unchanged since. Each row's make
 target runs that layout alone. "x as
 any value" marks a check in which a value that the RTL leaves open (x) could
 take any value (see the known issues).
 
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| output | 12,005 | 0 | 1,466 | 51.6% | +469 / 0 | +80 / 0 | +682 / 0 | +37 / 0 | 0 | 0 | equal | `make pnr-out` |
-| sequencer | 12,831 | 0 | 1,853 | 47.5% | +281 / 0 | +56 / 0 | +600 / 0 | +25 / 0 | 0 | 0 | equal | `make pnr-seq` |
+| output | 11,797 | 0 | 1,436 | 51.5% | +736 / 0 | +80 / 0 | +1,154 / 0 | +38 / 0 | 0 | 0 | equal | `make pnr-out` |
+| sequencer | 12,578 | 0 | 1,824 | 47.6% | +339 / 0 | +54 / 0 | +629 / 0 | +26 / 0 | 0 | 0 | equal | `make pnr-seq` |
 | cell input | 34,028 | 66 | 18,697 | 47.6% | +568 / 0 | +54 / 0 | +737 / 0 | +19 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
 | registers | 110,114 | 72 | 55,843 | 46.9% | +132 / 0 | +67 / 0 | +482 / 0 | +19 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
-| demapper | 243,936 | 0 | 32,671 | 47.1% | +450 / 0 | +72 / 0 | +798 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
-| BCH decoder | 251,418 | 0 | 29,099 | 29.7% | +353 / 0 | +64 / 0 | +1,098 / 0 | +28 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
+| demapper | 246,801 | 0 | 32,793 | 47.2% | +536 / 0 | +72 / 0 | +813 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
+| BCH decoder | 253,882 | 0 | 29,623 | 29.8% | +361 / 0 | +66 / 0 | +1,096 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
 | pool | 178,095 | 414 | 237,780 | 46.3% | +165 / 0 | +51 / 0 | +511 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
-| bit deinterleaver | 251,257 | 89 | 54,298 | 46.9% | +555 / 0 | +55 / 0 | +1,148 / 0 | +14 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
+| bit deinterleaver | 251,762 | 89 | 54,560 | 47.1% | +378 / 0 | +60 / 0 | +1,159 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 | whole small build | 1,226,582 | 992 | 452,606 | 36.8% | +257 / 0 | +39 / 0 | +613 / 0 | +11 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
