@@ -271,7 +271,7 @@ take any value (see the known issues).
 | pool | 178,095 | 414 | 237,780 | 46.3% | +165 / 0 | +51 / 0 | +511 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
 | bit deinterleaver | 251,762 | 89 | 54,560 | 47.1% | +378 / 0 | +60 / 0 | +1,159 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
-| whole small build | 1,226,582 | 992 | 452,606 | 36.8% | +257 / 0 | +39 / 0 | +613 / 0 | +11 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
+| whole small build | 1,252,839 | 992 | 455,513 | 36.9% | +255 / 0 | +48 / 0 | +730 / 0 | +14 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Iterations the core leaves
 
