@@ -344,14 +344,17 @@ Missed targets
   without a sign at the pool's ports and is then no longer followed.
 
 - CI time: the limit of 80 minutes on two cores is missed. ``.ci/run`` on a
-  clean clone of the final tree, confined to two cores with an empty home
-  directory, passed in 84.6 minutes with 9,635 s of CPU time, while
-  layout runs used the other six cores for its first 45 minutes
-  (:doc:`verification`). The run is bound by its CPU time. The top-level
-  tests of both builds, the shared Verilator builds, the mutants and the
-  coverage model's build take most of it. The coverage model's fast path
-  and the runtime cache took out about 1,000 to 1,900 s, and the tests of
-  this tree added more. The aim of 30 minutes is far off.
+  clean clone of the final RTL, confined to two cores with an empty home
+  directory, passed in 100.1 minutes with about 11,900 s of CPU time, while
+  layout and synthesis runs used the other six cores for its first 65
+  minutes (:doc:`verification`). The run is bound by its CPU time, and
+  ``make test`` alone used 7,333 s of it, with the top-level tests of both
+  builds and the shared Verilator builds taking most. The cut of the mutant
+  step (1,132 s to 475 s) did not make up for the growth of ``make test``
+  (4,862 s in the run before). Neither the CPU time of ``make test`` nor a run on an
+  otherwise idle machine was measured again, and the time and cell
+  deinterleaver's tests, which will add to it, are not built yet. The aim of
+  30 minutes is far off.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners

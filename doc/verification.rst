@@ -607,6 +607,34 @@ shared reference vectors                  1,143 s
 the failing runs first                    504 s
 ========================================  ===============
 
+The final RTL of this tree (the later commits change documents only) was
+timed again with ``.ci/run`` on a clean clone, confined to two cores
+(``taskset -c 0,1``) with an empty ``HOME``. For its first 65 minutes the
+other six cores ran the layout of the small build on four cores and the
+layouts of four units and the synthesis of the large build on the rest. The
+run passed in 6,006 s (100.1 minutes), over the CI limit of 80 minutes, and
+its steps used about 11,900 s of CPU time in all (182 minutes of user and
+16 minutes of system time). The steps took:
+
+========================  ==================
+step                      wall, CPU
+========================  ==================
+``make test-vectors``     233 s, 463 s
+``make elab``             29 s, 5 s
+``make lint``             544 s, 117 s
+``make mutants-equiv``    555 s, 124 s
+``make mutants``          678 s, 475 s
+``make formal``           1,222 s, 406 s
+``make test-verilator``   3,192 s, 1,598 s
+``make test``             5,758 s, 7,333 s
+``make coverage``         5,766 s, 1,356 s
+========================  ==================
+
+The mutant step took 475 s of CPU time against 1,132 s in the run before,
+but ``make test`` took 7,333 s against 4,862 s, so the whole run grew. How
+much of that growth is the new top-level tests (``input_rate_onepass`` in
+both builds) and how much the load on the other cores was not measured.
+
 Mutants
 -------
 
