@@ -349,7 +349,8 @@ Missed targets
   layout and synthesis runs used the other six cores for its first 65
   minutes (:doc:`verification`). The run is bound by its CPU time, and
   ``make test`` alone used 7,333 s of it, with the top-level tests of both
-  builds and the shared Verilator builds taking most. The cut of the mutant
+  builds and the shared Verilator builds taking most in the earlier
+  runs (not split again in this one). The cut of the mutant
   step (1,132 s to 475 s) did not make up for the growth of ``make test``
   (4,862 s in the run before). Neither the CPU time of ``make test`` nor a run on an
   otherwise idle machine was measured again, and the time and cell
@@ -465,3 +466,13 @@ Features not built yet
 
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
+- The hardware time and cell deinterleaver over an LPDDR port is not built.
+  Its reference model (``dv/model/mgzmodel/timeinterleave.py``, with the
+  transmitter's interleavers, the team's generator taps and the LPDDR layout)
+  and the package of its shared definitions (``rtl/tdi/mgz_tdi_pkg.sv``) are
+  in the tree, and no build lists the package yet. The unit, its port, its
+  registers, the cell input's changes and its tests are still to come.
+- The rest of the requirements' later work is not built: a second 360-lane
+  core with per-stream completion reordering, baseband descrambling and mode
+  adaptation to transport-stream and GSE output, and iterative demapping with
+  decoder feedback.
