@@ -11,7 +11,10 @@ which added R-22 to R-25. Working the plan for the parity word queues through
 its frame boundary added R-26, and a reviewer who had only the requirements and
 that plan added R-27 to R-29. The plan for rotated constellations was
 reviewed twice by reviewers who had only the requirements and the plan, which
-added R-30 to R-32 and then R-33 to R-35.
+added R-30 to R-32 and then R-33 to R-35. The plan for the time and cell
+deinterleaver over an LPDDR port was reviewed three times by reviewers who
+had only the requirements and the plan, which added R-36 to R-40, R-41 to
+R-52 and R-53 to R-55.
 Each row gives the case that failed on the plan, its severity, the fix now in
 the specification, and the test or run that covers it. A
 covering test marked *planned* does not exist yet and is listed in
@@ -391,3 +394,192 @@ covering test marked *planned* does not exist yet and is listed in
        header passes.
      - ``test-cellin`` rotated cases and ``rotated_count`` and
        ``rotated_reset`` in both builds
+   * - R-36
+     - A TI block's FEC blocks took the code and table banks active at
+       their own admission. A TI block of 20 normal 16-QAM FEC blocks is
+       taken on bank 0, software commits 64-QAM tables to bank 1 after 8
+       are admitted, and the other 12 are demapped as 64-QAM, 97,200
+       LLRs for a 64,800-bit frame.
+     - data corruption
+     - The TI block records its banks and generator words at the take
+       and carries them with every offer, and admission uses them. The
+       banks stay in use until its last FEC block is admitted or
+       discarded.
+     - *planned*: top-level test that commits new tables to the stream's
+       other bank while the TI block's FEC blocks are admitted, both
+       builds
+   * - R-37
+     - Two generator steps a cycle give two valid addresses in most
+       cycles, of which the lane takes one, and a P(r) stepped once a
+       FEC block with no skip exceeds N_cells for a third of the shifts
+       at normal 64-QAM (for example 12,000), so the read lands past the
+       block.
+     - data corruption
+     - The generator looks at its next two candidates, emits the first
+       and steps once when it is below N_cells, and otherwise emits the
+       second and steps twice. P is stepped until below N_cells.
+     - model self-test of every N_d (``make model-test``); *planned*:
+       unit bench of the address generator against the model
+   * - R-38
+     - Copying a TI block through the ring reader stopped the memory
+       lane. A first TI block of normal 256-QAM with N_FEC = 68 takes
+       about 277,000 cycles to copy, while seven memory streams get
+       nothing and the issue share falls to about 15%.
+     - requirement missed
+     - A second cell reader copies TI blocks on the shared system read
+       channel by ID, with a limit on outstanding reads, so the memory
+       lane keeps carrying memory frames during a copy and during LPDDR
+       stalls.
+     - *planned*: long TI block copy with the LPDDR write channel held
+       while memory streams run at full rate, input rate and issue share
+       measured
+   * - R-39
+     - Padding makes the largest legal TI blocks bigger than 2^19 + 2^15
+       cells. Short 256-QAM with N_FEC = 275 (556,875 cells, N_r = 405,
+       B = 4) pads to 561,000 cells and would be refused with TABLE in a
+       TI buffer of that size.
+     - requirement missed
+     - The specification gives the size of the padded matrix and the
+       minimum TI buffer, 2,245,632 bytes with the band pitch, which
+       takes every legal TI block.
+     - model computes the minimum over every legal TI block; *planned*:
+       top-level test in a TI buffer of exactly the minimum and one
+       burst smaller
+   * - R-40
+     - Tiles of 32 and 16 bytes (B = 8 and 4) made partial bursts. At B
+       = 4 a FEC block's five tiles in a band are 80 contiguous bytes
+       sent as five bursts, 16 bytes of traffic a cell instead of 4,
+       each with a masked write.
+     - requirement missed
+     - A band is one contiguous range with its pitch rounded up to 64
+       bytes. Bands are written as consecutive aligned bursts with every
+       strobe set, and a FEC block's tiles in a band are read as one
+       range widened to 64-byte boundaries.
+     - *planned*: the LPDDR model's burst checks and LPDDR bytes a cell
+       at B = 16, 8 and 4
+   * - R-41
+     - L_0 from a maximal register with a loaded seed is no permutation.
+       With N_d = 11, 2,025 cells and seed 1, addresses 0 and 1,024
+       never come out and two come out twice, for every N_d from 11 to
+       15, and seed 0 locks.
+     - data corruption
+     - The register starts from fixed states (R_0 and R_1 zero, R_2 =
+       0...01) and has no seed.
+     - model self-test that L_0 is a permutation for every N_d (``make
+       model-test``); *planned*: unit bench of the generator
+   * - R-42
+     - A loaded P(r) register cannot take the standard's form, a bit-
+       reversed counter from 0 with skips.
+     - data corruption
+     - P(r) is that fixed form, restarted with each TI block, with
+       candidates of N_cells or more skipped.
+     - *planned*: every N_d at the top level with P candidates that must
+       be skipped
+   * - R-43
+     - Bursts of one tile contradicted the aligned four-beat bursts at B
+       = 4 and 8.
+     - minor
+     - Every access is an INCR burst of four beats, 64-byte aligned,
+       with every strobe set.
+     - *planned*: the LPDDR model's burst checks
+   * - R-44
+     - A copy read can hold the shared read data channel while the LPDDR
+       write side stalls, and a memory frame then stalls inside the
+       frame.
+     - requirement missed
+     - Each cell reader issues a read only with room reserved for all of
+       its beats.
+     - *planned*: the long-copy test with the LPDDR write channel held
+   * - R-45
+     - After an error response, the rest of a burst and later
+       outstanding beats land in the next fill or copy, on either port.
+     - data corruption
+     - The beats still due on a port after an error are drained and
+       discarded before the next copy or fill.
+     - *planned*: errors on both ports with beats still due, followed by
+       a good TI block checked against the model
+   * - R-46
+     - Whether P advances on an error frame was not said. After a
+       DDR_READ failure the next FEC block would take the wrong shift.
+     - data corruption
+     - The counter advances for every FEC block that leaves by any path,
+       never for a withdrawn one.
+     - *planned*: an LPDDR read error on one FEC block inside a TI
+       block, the rest checked against the model
+   * - R-47
+     - The lane cannot take a cell every cycle while the satellite lane
+       or the chunk queue holds it, and the read-out had no way to wait.
+     - data corruption
+     - The read-out holds with a skid buffer, and the rate targets are
+       stated with the satellite lane idle.
+     - *planned*: mixed satellite and time-interleaved streams at the
+       top level
+   * - R-48
+     - One FEC buffer loses round-robin turns while it fills. Seven TI
+       streams and one memory stream with a backlog gave the TI streams
+       0.059 cell a cycle.
+     - requirement missed
+     - Two FEC buffers: one fills while the other is offered or read
+       out, and both may hold consecutive FEC blocks of one stream. The
+       target is at least 0.8 cell a cycle over 40 FEC blocks.
+     - *planned*: TI rate test with TI blocks waiting, alone and beside
+       a memory stream with a backlog
+   * - R-49
+     - The number of error frames of a refused TI block was ambiguous,
+       for example at N_c = 2,050.
+     - minor
+     - Every refusal at the take gives N_FEC error frames for N_FEC from
+       1 to 1,023 and one otherwise.
+     - *planned*: every refusal at the take at the top level, indices
+       checked
+   * - R-50
+     - A taken TI block's hold on its banks did not show in the in-
+       flight counts, so software read 0 and still had its shadow write
+       refused.
+     - minor
+     - The TI block counts in its banks' in-flight counts from the take
+       until its last FEC block leaves.
+     - *planned*: shadow writes to a queued TI block's banks, counts
+       read back
+   * - R-51
+     - When a TI ring entry is released was not given.
+     - minor
+     - When the copy's last read has returned.
+     - *planned*: the long-copy test
+   * - R-52
+     - A 64-byte aligned region split in two can leave the second TI
+       buffer 32 bytes off alignment.
+     - minor
+     - The region's base and size are in 128-byte units.
+     - *planned*: the LPDDR model's alignment check on regions of
+       several sizes, the smallest included
+   * - R-53
+     - P(r) found at the start of a fill, from a counter that advances
+       only when a FEC block leaves, is stale with two buffers. At
+       normal 64-QAM (P = 0, 8,192, 4,096, 2,048) block 1 fills with
+       8,192 and waits, block 2 fills before block 1 leaves and also
+       takes 8,192, and every later block takes its predecessor's shift.
+     - data corruption
+     - P(r) is found at admission, stepping at most twice from the
+       stream's counter.
+     - *planned*: lone TI stream and TI beside a memory stream with a
+       backlog against the model, and the two-stream proof
+   * - R-54
+     - Copy reads reserved in a buffer of two bands shrink with the
+       band. COLS = 1 and N_FEC = 1 at normal 256-QAM give 16-cell
+       bands, at most 32 cells outstanding, and 0.32 cell a cycle at a
+       read latency of 100 cycles.
+     - requirement missed
+     - The corner-turn buffer is a ring of whole bands over 16,384
+       cells, and a reservation takes room anywhere in it.
+     - *planned*: a stream of TI blocks of one FEC block with COLS = 1
+       at full rate, its rate measured
+   * - R-55
+     - A withdrawal drops the other buffer's fill while its reads are
+       outstanding. With 80 beats still due on the in-order read ID, the
+       next fill counts them as its own.
+     - data corruption
+     - The beats still due for a dropped fill are counted and discarded
+       before any beat of the next fill is written.
+     - *planned*: a withdrawal while the other buffer still fills the
+       same stream's next FEC block

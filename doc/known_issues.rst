@@ -471,7 +471,9 @@ Features not built yet
   transmitter's interleavers, the team's generator taps and the LPDDR layout)
   and the package of its shared definitions (``rtl/tdi/mgz_tdi_pkg.sv``) are
   in the tree, and no build lists the package yet. The unit, its port, its
-  registers, the cell input's changes and its tests are still to come.
+  registers, the cell input's changes and its tests are still to come, so
+  the covering tests of design review rows R-36 to R-55 are planned and do
+  not exist yet.
 - The rest of the requirements' later work is not built: a second 360-lane
   core with per-stream completion reordering, baseband descrambling and mode
   adaptation to transport-stream and GSE output, and iterative demapping with
