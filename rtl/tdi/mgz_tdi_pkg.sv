@@ -1,30 +1,28 @@
 package mgz_tdi_pkg;
 
-  import mgz_pkg::*;
-
   // TI block shape
   localparam int unsigned TDI_NFEC_MAX = 1023;
-  localparam int unsigned TDI_NFEC_W = 10;
+  localparam int unsigned TDI_NFEC_W = $clog2(TDI_NFEC_MAX + 1);
   localparam int unsigned TDI_COLS_MAX = 8;
-  localparam int unsigned TDI_COLS_W = 4;
+  localparam int unsigned TDI_COLS_W = $clog2(TDI_COLS_MAX + 1);
   localparam int unsigned TDI_NC_MAX = 2048;
-  localparam int unsigned TDI_NC_W = 12;
+  localparam int unsigned TDI_NC_W = $clog2(TDI_NC_MAX + 1);
 
   // one FEC block, in cells
   localparam int unsigned TDI_CELLS_MAX = 32400;
-  localparam int unsigned TDI_CELLS_W = 15;
+  localparam int unsigned TDI_CELLS_W = $clog2(TDI_CELLS_MAX + 1);
 
   // cell interleaver generators, one for each N_d
   localparam int unsigned TDI_ND_MIN = 11;
   localparam int unsigned TDI_ND_MAX = 15;
-  localparam int unsigned TDI_ND_W = 4;
+  localparam int unsigned TDI_ND_W = $clog2(TDI_ND_MAX + 1);
   localparam int unsigned TDI_GENERATORS = TDI_ND_MAX - TDI_ND_MIN + 1;
   localparam int unsigned TDI_REG_MAX = TDI_ND_MAX - 1;
-  localparam int unsigned TDI_PERM_W = 4;
+  localparam int unsigned TDI_PERM_W = $clog2(TDI_REG_MAX);
 
   // FEC buffer of 4-cell words, columns padded to the tile height
   localparam int unsigned TDI_FEC_CELLS = 32768;
-  localparam int unsigned TDI_FEC_ADDR_W = 15;
+  localparam int unsigned TDI_FEC_ADDR_W = $clog2(TDI_FEC_CELLS);
 
   // register R_i of an (N_d - 1)-bit generator with its feedback taps; low
   // candidate bit j is register bit perm[j]
