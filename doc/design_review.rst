@@ -468,8 +468,8 @@ covering test marked *planned* does not exist yet and is listed in
      - model self-test that L_0 is a permutation for every N_d (``make
        model-test``); *planned*: unit bench of the generator
    * - R-42
-     - A loaded P(r) register cannot take the standard's form, a bit-
-       reversed counter from 0 with skips.
+     - A loaded P(r) register cannot take the standard's form, a
+       bit-reversed counter from 0 with skips.
      - data corruption
      - P(r) is that fixed form, restarted with each TI block, with
        candidates of N_cells or more skipped.

@@ -352,10 +352,10 @@ Missed targets
   builds and the shared Verilator builds taking most in the earlier
   runs (not split again in this one). The cut of the mutant
   step (1,132 s to 475 s) did not make up for the growth of ``make test``
-  (4,862 s in the run before). Neither the CPU time of ``make test`` nor a run on an
-  otherwise idle machine was measured again, and the time and cell
-  deinterleaver's tests, which will add to it, are not built yet. The aim of
-  30 minutes is far off.
+  (4,862 s in the run before). Neither the split of that growth between the
+  new tests and the load nor a run on an otherwise idle machine was
+  measured, and the time and cell deinterleaver's tests, which will add to
+  it, are not built yet. The aim of 30 minutes is far off.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners

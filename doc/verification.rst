@@ -607,7 +607,8 @@ shared reference vectors                  1,143 s
 the failing runs first                    504 s
 ========================================  ===============
 
-The final RTL of this tree (the later commits change documents only) was
+The final RTL of this tree (the later commits change documents and add a
+package that no build lists) was
 timed again with ``.ci/run`` on a clean clone, confined to two cores
 (``taskset -c 0,1``) with an empty ``HOME``. For its first 65 minutes the
 other six cores ran the layout of the small build on four cores and the
