@@ -8,5 +8,6 @@ Megrez-FEC
    interface
    datapath
    verification
+   tdi
    design_review
    known_issues

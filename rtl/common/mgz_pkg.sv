@@ -120,7 +120,9 @@ package mgz_pkg;
     ERR_TABLE = 4'd1,
     ERR_CELL_READ = 4'd2,
     ERR_CELL_COUNT = 4'd3,
-    ERR_CODE_INVALID = 4'd4
+    ERR_CODE_INVALID = 4'd4,
+    ERR_DDR_WRITE = 4'd5,
+    ERR_DDR_READ = 4'd6
   } mgz_frame_err_e;
 
   typedef enum logic [3:0] {
