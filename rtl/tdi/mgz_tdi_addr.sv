@@ -62,6 +62,19 @@ module mgz_tdi_addr
     return (register >> 1) | (^(register & taps) ? feedback_bit : '0);
   endfunction
 
+  // Two steps at once, with both feedback bits from parity trees side by
+  // side; in series the two trees were the longest path of the unit. The
+  // second bit sees the first through the top tap alone, since the bits
+  // above the register are zero.
+  function automatic register_t step_twice(register_t register, register_t taps,
+                                           register_t feedback_bit);
+    logic first;
+    logic second;
+    first  = ^(register & taps);
+    second = ^((register >> 1) & taps) ^ (first && ((taps & feedback_bit) != '0));
+    return (register >> 2) | (first ? feedback_bit >> 1 : '0) | (second ? feedback_bit : '0);
+  endfunction
+
   function automatic value_t candidate(register_t register, logic odd, register_t low_mask,
                                        value_t odd_bit, perm_t perm);
     logic [SELECT_BITS-1:0] source;
@@ -126,6 +139,7 @@ module mgz_tdi_addr
   value_t first_value;
   value_t second_value;
   register_t after_ahead;
+  register_t two_after_ahead;
   logic first_kept;
   logic emit_last;
 
@@ -135,6 +149,11 @@ module mgz_tdi_addr
   assign second_value = candidate(ahead_q, !odd_q, low_mask_q, odd_bit_q, job_q.generator.perm);
   assign first_kept = first_value < job_q.n_cells;
   assign after_ahead = first_q ? register_t'(1) : step(ahead_q, taps, feedback_bit_q);
+  assign two_after_ahead = first_q ? step(
+      register_t'(1), taps, feedback_bit_q
+  ) : step_twice(
+      ahead_q, taps, feedback_bit_q
+  );
   assign emit_last = remaining_q == value_t'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,7 +180,7 @@ module mgz_tdi_addr
         odd_q   <= !odd_q;
       end else begin
         now_q   <= after_ahead;
-        ahead_q <= step(after_ahead, taps, feedback_bit_q);
+        ahead_q <= two_after_ahead;
       end
     end
   end
