@@ -9,6 +9,7 @@ cell (c, row) holds its own address c * stride + row.
 """
 
 import argparse
+import itertools
 import random
 import sys
 from pathlib import Path
@@ -48,6 +49,21 @@ def skipped_first_shifts(n_cells, n_fec):
     return out
 
 
+def top_tap_generator(n_d, rng):
+    """A maximal generator whose taps include the register's top bit, which
+    none of the team's has, with a shuffled permutation."""
+    bits = n_d - 1
+    top = bits - 1
+    for count in range(2, bits + 1):
+        for others in itertools.combinations(range(1, top), count - 2):
+            taps = 1 | (1 << top) | sum(1 << b for b in others)
+            if ti.register_period(bits, taps) == 2**bits - 1:
+                permutation = list(range(bits))
+                rng.shuffle(permutation)
+                return ti.Generator(n_d, taps, tuple(permutation))
+    raise SystemExit("no maximal taps with the top bit for N_d = %d" % n_d)
+
+
 def expected(generator, n_cells, shift, cols, stride):
     """FEC buffer cell addresses of q = 0 .. N_cells - 1."""
     addresses = ti.cell_addresses(generator, n_cells, shift)
@@ -77,7 +93,8 @@ def job_words(generator, rng, dirty):
 
 
 def cases(rng):
-    """(name, N_cells, N_FEC, COLS, shift, next percentage)."""
+    """(name, N_cells, N_FEC, COLS, shift, next percentage, generator or
+    None for the team's)."""
     out = []
     paces = (100, 100, 60, 25)
 
@@ -108,9 +125,9 @@ def cases(rng):
                 for label, r in picks:
                     pace = rng.choice(paces) if cols != 5 else 100
                     name = "%s_b%d_c%d_%s%d" % (frame, bits, cols, label, r)
-                    out.append((name, n_cells, n_fec, cols, all_shifts[r], pace))
+                    out.append((name, n_cells, n_fec, cols, all_shifts[r], pace, None))
                 name = "%s_b%d_c%d_wrap" % (frame, bits, cols)
-                out.append((name, n_cells, n_fec, cols, n_cells - 1, rng.choice(paces[2:])))
+                out.append((name, n_cells, n_fec, cols, n_cells - 1, rng.choice(paces[2:]), None))
 
     # the other legal BITS, each N_d among them
     for frame, n in (("normal", N_NORMAL), ("short", N_SHORT)):
@@ -123,15 +140,26 @@ def cases(rng):
             n_fec = rng.randint(1, n_fec)
             shift = rng.choice(ti.shifts(n_cells, n_fec))
             name = "%s_b%d_c%d_any" % (frame, bits, cols)
-            out.append((name, n_cells, n_fec, cols, shift, rng.choice(paces)))
+            out.append((name, n_cells, n_fec, cols, shift, rng.choice(paces), None))
 
     # one above a power of two: every other odd candidate is skipped
     for n_d in ti.N_D_RANGE:
         n_cells = 2 ** (n_d - 1) + 1
-        out.append(("edge_nd%d" % n_d, n_cells, 1, 1, rng.randrange(n_cells), 100))
+        out.append(("edge_nd%d" % n_d, n_cells, 1, 1, rng.randrange(n_cells), 100, None))
         # no candidate skipped; 2^15 cells do not fit the job's cell count
         if n_d < ti.N_D_RANGE[-1]:
-            out.append(("power_nd%d" % n_d, 2**n_d, 1, 1, 0, 40))
+            out.append(("power_nd%d" % n_d, 2**n_d, 1, 1, 0, 40, None))
+
+    # generators other than the team's, the top tap set
+    t2_sizes = sorted(set(ti.T2_N_CELLS.values()))
+    for n_d in ti.N_D_RANGE:
+        generator = top_tap_generator(n_d, rng)
+        n_cells = max(n for n in t2_sizes if ti.n_d_for(n) == n_d)
+        n_fec = min(ti.MAX_N_FEC, ti.MAX_TI_CELLS // n_cells, ti.MAX_COLUMNS // 5)
+        shift = rng.choice(ti.shifts(n_cells, n_fec))
+        out.append(("toptap_nd%d" % n_d, n_cells, n_fec, 5, shift, 100, generator))
+        n_cells = 2 ** (n_d - 1) + 1 + rng.randrange(2 ** (n_d - 2))
+        out.append(("toptap_any_nd%d" % n_d, n_cells, 1, 1, rng.randrange(n_cells), 60, generator))
     return out
 
 
@@ -145,9 +173,11 @@ def main():
     lines = []
     chosen = cases(rng)
     seen_nd = set()
-    for index, (name, n_cells, n_fec, cols, shift, pace) in enumerate(chosen):
-        generator = ti.TEAM_GENERATORS[ti.n_d_for(n_cells)]
-        seen_nd.add(generator.n_d)
+    for index, (name, n_cells, n_fec, cols, shift, pace, generator) in enumerate(chosen):
+        if generator is None:
+            generator = ti.TEAM_GENERATORS[ti.n_d_for(n_cells)]
+            seen_nd.add(generator.n_d)
+        ti.check_generator(generator)
         stride = ti.Layout(n_cells, n_fec, cols).rows
         if cols * stride > FEC_CELLS:
             raise SystemExit("case %s needs %d cells of FEC buffer" % (name, cols * stride))
