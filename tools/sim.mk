@@ -115,3 +115,10 @@ sim-decoder-issue: $(DECODER_OUT)/issue/count.txt
 	$(call sim_run,decoder-issue-large,tb_decoder,mgz_ldpc,-GLANES=360 +seed=$(SIM_SEED) +vectors=$(DECODER_OUT)/issue $(DECODER_ISSUE) $(DECODER_SRC))
 	$(call sim_run,decoder-issue-small,tb_decoder,mgz_ldpc,-GLANES=90 +seed=$(SIM_SEED) +vectors=$(DECODER_OUT)/issue $(DECODER_ISSUE) $(DECODER_SRC))
 	$(call sim_total,sim-decoder-issue,decoder-issue-large decoder-issue-small)
+
+.PHONY: sim-tdi-addr
+
+sim-tdi-addr: $(TDI_ADDR_BUILD)/vectors.txt
+	$(call sim_run,tdi-addr,tb_tdi_addr,mgz_tdi_addr,+vectors=$(TDI_ADDR_BUILD)/vectors.txt +seed=$(SIM_SEED) $(TDI_ADDR_SRC_addr) $(TDI_ADDR_TB_addr))
+	$(call sim_run,tdi-readout,tb_tdi_readout,mgz_tdi_readout,+vectors=$(TDI_ADDR_BUILD)/vectors.txt +seed=$(SIM_SEED) $(TDI_ADDR_SRC_readout) $(TDI_ADDR_TB_readout))
+	$(call sim_total,sim-tdi-addr,tdi-addr tdi-readout)
