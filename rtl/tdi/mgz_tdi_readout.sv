@@ -33,10 +33,11 @@ module mgz_tdi_readout
   localparam int unsigned CELL_W = 32;
   localparam int unsigned LANE_W = $clog2(CELLS_PER_BEAT);
 
-  // Reads are issued only while the skid buffer has room for every cell in
-  // flight, so a cell leaving every cycle needs room for the read latency,
-  // the buffer's write and its head.
-  localparam int unsigned SKID_DEPTH = 2 * (TDI_FECBUF_LATENCY + 2);
+  // A read is issued only while the skid buffer has room for every cell in
+  // flight. A cell is counted from the cycle after its read until the cycle
+  // in which it leaves, latency plus one cycles, so one more entry keeps a
+  // cell leaving every cycle.
+  localparam int unsigned SKID_DEPTH = TDI_FECBUF_LATENCY + 2;
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
 
   typedef struct packed {
