@@ -32,6 +32,7 @@ package mgz_tdi_pkg;
   localparam int unsigned TDI_FEC_WORDS = TDI_FEC_CELLS / CELLS_PER_BEAT;
   localparam int unsigned TDI_FEC_WORD_W = $clog2(TDI_FEC_WORDS);
   localparam int unsigned TDI_FEC_BUFFERS = 2;
+  localparam int unsigned TDI_FECBUF_LATENCY = 2;
 
   // bands and tiles; tiles of 16, 8 or 4 rows
   localparam int unsigned TDI_TILE_MAX = 16;
@@ -72,7 +73,7 @@ package mgz_tdi_pkg;
   typedef struct packed {
     logic [TDI_REGION_W-1:0] region_base;
     logic [TDI_REGION_W-1:0] region_size;
-    logic [TDI_COLS_W-1:0] cols;
+    logic [TDI_COLS_W-1:0]   cols;
   } mgz_tdi_cfg_t;
 
   // fields that every FEC block of a TI block carries to admission
