@@ -24,7 +24,7 @@ module mgz_tdi_take
 );
 
   localparam int unsigned SELECT_W = (STREAMS > 1) ? $clog2(STREAMS) : 1;
-  localparam int unsigned COUNT_W = TDI_DESC_NFEC_W + TDI_CELLS_W;
+  localparam int unsigned COUNT_W = TDI_NFEC_W + TDI_CELLS_W;
   localparam int unsigned WIDE_NC_W = TDI_DESC_NFEC_W + TDI_COLS_W;
   localparam int unsigned STEP_W = $clog2(TDI_CELLS_W + 1);
   localparam int unsigned TILE_SHIFT_W = 3;
@@ -52,6 +52,8 @@ module mgz_tdi_take
   logic bits_legal_q;
   logic [TDI_CELLS_W-1:0] n_cells_q;
   logic [COUNT_W-1:0] count_q;
+  logic [TDI_CELLS_W-1:0] multiplier_q;
+  logic n_fec_large_q;
   logic [WIDE_NC_W-1:0] n_c_q;
   logic [TDI_ND_W-1:0] n_d_q;
   logic [TDI_ND_W-1:0] n_d;
@@ -151,7 +153,7 @@ module mgz_tdi_take
     end
   end
 
-  // N_r = N_cells / COLS, one quotient bit a cycle
+  // N_r = N_cells / COLS and N_FEC x N_cells, one bit a cycle
   assign trial = {remainder_q, quotient_q[TDI_CELLS_W-1]};
 
   always_ff @(posedge clk) begin
@@ -160,13 +162,18 @@ module mgz_tdi_take
       n_cells_q    <= table_cells;
     end
     if (state_q == TAKE_COUNT) begin
-      count_q     <= COUNT_W'(take_q.n_fec * n_cells_q);
-      n_c_q       <= WIDE_NC_W'(take_q.n_fec * cfg_q.cols);
-      n_d_q       <= n_d;
-      remainder_q <= '0;
-      quotient_q  <= n_cells_q;
+      count_q       <= '0;
+      multiplier_q  <= TDI_CELLS_W'(take_q.n_fec[TDI_NFEC_W-1:0]);
+      n_fec_large_q <= (take_q.n_fec > TDI_DESC_NFEC_W'(TDI_NFEC_MAX));
+      n_c_q         <= WIDE_NC_W'(take_q.n_fec * cfg_q.cols);
+      n_d_q         <= n_d;
+      remainder_q   <= '0;
+      quotient_q    <= n_cells_q;
     end
     if (state_q == TAKE_DIVIDE) begin
+      count_q <= {count_q[COUNT_W-2:0], 1'b0}
+          + (multiplier_q[TDI_CELLS_W-1] ? COUNT_W'(n_cells_q) : '0);
+      multiplier_q <= {multiplier_q[TDI_CELLS_W-2:0], 1'b0};
       if (trial >= {1'b0, cfg_q.cols}) begin
         remainder_q <= TDI_COLS_W'(trial - {1'b0, cfg_q.cols});
         quotient_q  <= {quotient_q[TDI_CELLS_W-2:0], 1'b1};
@@ -212,12 +219,13 @@ module mgz_tdi_take
   assign gen_select = GEN_SELECT_W'(n_d_q - TDI_ND_W'(TDI_ND_MIN));
 
   // checks; the padded block must fit half the region, which is the region
-  // size in 64-byte units
+  // size in 64-byte units. Above 1,023 FEC blocks the count cannot match,
+  // because 1,024 of the smallest take more cells than the count can hold.
   always_ff @(posedge clk) begin
     if (state_q == TAKE_CHECK) begin
       refuse_code_q <= !take_q.code_valid;
       refuse_bits_q <= !bits_legal_q;
-      refuse_count_q <= (count_q != COUNT_W'(take_q.cell_count));
+      refuse_count_q <= n_fec_large_q || (count_q != COUNT_W'(take_q.cell_count));
       refuse_table_q <= (take_q.n_fec == '0) || (take_q.n_fec > TDI_DESC_NFEC_W'(TDI_NFEC_MAX))
           || (cfg_q.cols == '0) || (remainder_q != '0) || (n_c_q > WIDE_NC_W'(TDI_NC_MAX))
           || !generator_loaded_q || (TDI_REGION_W'(size_q) > cfg_q.region_size);
