@@ -71,7 +71,6 @@ module mgz_tdi_fill
   localparam int unsigned TILE_SHIFT_W = 3;
 
   typedef struct packed {
-    logic buffer;
     logic [TDI_FEC_WORD_W-1:0] stride;
     logic [TILE_WORDS_W-1:0] tile_words;
     logic [LEAD_W-1:0] lead;
@@ -111,6 +110,7 @@ module mgz_tdi_fill
 
   // records, allocated at the tail, issued from issue and drained at the head
   plan_t record_plan_q[RECORDS];
+  logic [RECORDS-1:0] record_buffer_q;
   logic [RECORDS-1:0] record_issued_q;
   logic [RECORDS-1:0] record_dropped_q;
   logic [RECORDS-1:0] record_failed_q;
@@ -162,6 +162,7 @@ module mgz_tdi_fill
   plan_t head_plan;
   // verilator lint_on UNUSEDSIGNAL
   logic head_valid;
+  logic head_buffer;
   logic head_dropped;
   logic head_failed;
   logic head_drop_now;
@@ -247,7 +248,6 @@ module mgz_tdi_fill
     first_band_burst = first_cell_q[OFFSET_W-1:4];
     keep_beats = BEAT_W'(width_cells_q[WIDTH_CELLS_W-1:2]);
 
-    setup_plan.buffer = job_q.buffer;
     setup_plan.stride = TDI_FEC_WORD_W'(job_q.shape.rows[TDI_ROWS_W-1:2]);
     setup_plan.tile_words = TILE_WORDS_W'(job_q.shape.tile[TDI_TILE_W-1:2]);
     setup_plan.lead = first_cell_q[3:2];
@@ -270,6 +270,7 @@ module mgz_tdi_fill
     if (!rst_n) begin
       tail_q           <= '0;
       head_q           <= '0;
+      record_buffer_q  <= '0;
       record_issued_q  <= '0;
       record_dropped_q <= '0;
       record_failed_q  <= '0;
@@ -288,8 +289,9 @@ module mgz_tdi_fill
         logic written;
         logic drop_hit;
         written  = record_write && (tail_q[RECORD_W-1:0] == RECORD_W'(slot));
-        drop_hit = blocks_fill_drop && (blocks_fill_drop_buffer == record_plan_q[slot].buffer);
+        drop_hit = blocks_fill_drop && (blocks_fill_drop_buffer == record_buffer_q[slot]);
         if (written) begin
+          record_buffer_q[slot] <= job_q.buffer;
           // a fill dropped during its set-up issues no read
           record_issued_q[slot] <= setup_dropped_q || (blocks_fill_drop
               && (blocks_fill_drop_buffer == job_q.buffer));
@@ -414,7 +416,8 @@ module mgz_tdi_fill
   assign head_plan = record_plan_q[head_slot];
   assign head_dropped = record_dropped_q[head_slot];
   assign head_failed = record_failed_q[head_slot];
-  assign head_drop_now = blocks_fill_drop && (blocks_fill_drop_buffer == head_plan.buffer);
+  assign head_buffer = record_buffer_q[head_slot];
+  assign head_drop_now = blocks_fill_drop && (blocks_fill_drop_buffer == head_buffer);
 
   assign beat_kept = (beat_index_q >= BEAT_W'(head_plan.lead))
       && (beat_index_q < head_plan.keep_end);
@@ -490,7 +493,7 @@ module mgz_tdi_fill
           && !head_drop_now;
       done_q <= head_end && !head_dropped && !head_drop_now;
       if (head_end) begin
-        done_buffer_q <= head_plan.buffer;
+        done_buffer_q <= head_buffer;
         done_failed_q <= head_failed || (beat_valid_q && beat_error_q);
       end
     end
@@ -498,7 +501,7 @@ module mgz_tdi_fill
 
   always_ff @(posedge clk) begin
     if (beat_valid_q) begin
-      write_buffer_q <= head_plan.buffer;
+      write_buffer_q <= head_buffer;
       write_word_q   <= word_q;
       write_data_q   <= beat_data_q;
     end
