@@ -70,13 +70,14 @@ module mgz_tdi_fill
   localparam int unsigned COLUMN_W = $clog2(TDI_NC_MAX);
   localparam int unsigned TILE_SHIFT_W = 3;
 
+  // last_beat and last_burst count from 0 inside a band's widened range
   typedef struct packed {
     logic [TDI_FEC_WORD_W-1:0] stride;
     logic [TILE_WORDS_W-1:0] tile_words;
     logic [LEAD_W-1:0] lead;
     logic [BEAT_W-1:0] keep_end;
-    logic [BEAT_W-1:0] band_beats;
-    logic [BAND_BURSTS_W-1:0] band_bursts;
+    logic [BEAT_W-1:0] last_beat;
+    logic [BAND_BURSTS_W-1:0] last_burst;
     logic [TDI_BANDS_W-1:0] bands;
     logic [TDI_PITCH_W-1:0] pitch;
     logic [TDI_BURST_ADDR_W-1:0] first_burst;
@@ -97,6 +98,7 @@ module mgz_tdi_fill
   mgz_tdi_fill_job_t job_q;
   // verilator lint_on UNUSEDSIGNAL
   logic setup_dropped_q;
+  logic setup_drop;
   logic [TILE_SHIFT_W-1:0] tile_shift_q;
   logic [COLUMN_W-1:0] first_column_q;
   logic [OFFSET_W-1:0] first_cell_q;
@@ -134,7 +136,7 @@ module mgz_tdi_fill
   logic [TDI_BURST_ADDR_W-1:0] band_burst_q;
   logic [BAND_BURSTS_W-1:0] issue_burst_q;
   logic [TDI_BANDS_W-1:0] issue_band_q;
-  logic [BAND_BURSTS_W-1:0] issue_band_bursts_q;
+  logic [BAND_BURSTS_W-1:0] issue_last_burst_q;
   logic [TDI_BANDS_W-1:0] issue_bands_q;
   logic [TDI_PITCH_W-1:0] issue_pitch_q;
   logic [READS_W-1:0] reads_q;
@@ -210,12 +212,14 @@ module mgz_tdi_fill
         SETUP_RANGE:  setup_state_q <= SETUP_PLAN;
         default:      setup_state_q <= SETUP_IDLE;
       endcase
-      if ((setup_state_q != SETUP_IDLE) && blocks_fill_drop
-          && (blocks_fill_drop_buffer == job_q.buffer)) begin
+      if (setup_drop) begin
         setup_dropped_q <= 1'b1;
       end
     end
   end
+
+  assign setup_drop = (setup_state_q != SETUP_IDLE) && (setup_dropped_q
+      || (blocks_fill_drop && (blocks_fill_drop_buffer == job_q.buffer)));
 
   assign last_cell = first_cell_q + OFFSET_W'(width_cells_q) - OFFSET_W'(1);
 
@@ -252,8 +256,8 @@ module mgz_tdi_fill
     setup_plan.tile_words = TILE_WORDS_W'(job_q.shape.tile[TDI_TILE_W-1:2]);
     setup_plan.lead = first_cell_q[3:2];
     setup_plan.keep_end = BEAT_W'(first_cell_q[3:2]) + keep_beats;
-    setup_plan.band_bursts = BAND_BURSTS_W'(last_band_burst_q - first_band_burst);
-    setup_plan.band_beats = {setup_plan.band_bursts, 2'b11};
+    setup_plan.last_burst = BAND_BURSTS_W'(last_band_burst_q - first_band_burst);
+    setup_plan.last_beat = {setup_plan.last_burst, 2'b11};
     setup_plan.bands = job_q.shape.bands;
     setup_plan.pitch = job_q.shape.pitch;
     setup_plan.first_burst = job_q.shape.base + TDI_BURST_ADDR_W'(first_band_burst);
@@ -291,15 +295,12 @@ module mgz_tdi_fill
         written  = record_write && (tail_q[RECORD_W-1:0] == RECORD_W'(slot));
         drop_hit = blocks_fill_drop && (blocks_fill_drop_buffer == record_buffer_q[slot]);
         if (written) begin
-          record_buffer_q[slot] <= job_q.buffer;
+          record_buffer_q[slot]  <= job_q.buffer;
           // a fill dropped during its set-up issues no read
-          record_issued_q[slot] <= setup_dropped_q || (blocks_fill_drop
-              && (blocks_fill_drop_buffer == job_q.buffer));
-          record_dropped_q[slot] <= setup_dropped_q || (blocks_fill_drop
-              && (blocks_fill_drop_buffer == job_q.buffer));
-          record_failed_q[slot] <= 1'b0;
-          record_empty_q[slot] <= setup_dropped_q || (blocks_fill_drop
-              && (blocks_fill_drop_buffer == job_q.buffer));
+          record_issued_q[slot]  <= setup_drop;
+          record_dropped_q[slot] <= setup_drop;
+          record_failed_q[slot]  <= 1'b0;
+          record_empty_q[slot]   <= setup_drop;
         end else begin
           if (issue_end && (issue_slot == RECORD_W'(slot))) begin
             record_issued_q[slot] <= 1'b1;
@@ -323,7 +324,7 @@ module mgz_tdi_fill
   // withdrawn, so a drop or an error stops the record after it
   assign ar_accept = arvalid_q && m_ddr_arready;
   assign issue_stop = record_dropped_q[issue_slot] || record_failed_q[issue_slot];
-  assign issue_band_end = (issue_burst_q == issue_band_bursts_q);
+  assign issue_band_end = (issue_burst_q == issue_last_burst_q);
   assign issue_last = issue_band_end && (issue_band_q == issue_bands_q - TDI_BANDS_W'(1));
   assign issue_start = !issue_active_q && (issue_q != tail_q) && !record_issued_q[issue_slot];
   assign issue_end = issue_active_q && (ar_accept ? (issue_last || issue_stop)
@@ -334,10 +335,16 @@ module mgz_tdi_fill
     if (!rst_n) begin
       issue_q        <= '0;
       issue_active_q <= 1'b0;
+      issue_any_q    <= 1'b0;
       arvalid_q      <= 1'b0;
       reads_q        <= '0;
     end else begin
       reads_q <= reads_next;
+      if (issue_start) begin
+        issue_any_q <= 1'b0;
+      end else if (ar_accept) begin
+        issue_any_q <= 1'b1;
+      end
       if (issue_start) begin
         issue_active_q <= 1'b1;
       end else if (issue_end) begin
@@ -358,16 +365,14 @@ module mgz_tdi_fill
 
   always_ff @(posedge clk) begin
     if (issue_start) begin
-      issue_any_q         <= 1'b0;
-      ar_burst_q          <= record_plan_q[issue_slot].first_burst;
-      band_burst_q        <= record_plan_q[issue_slot].first_burst;
-      issue_burst_q       <= '0;
-      issue_band_q        <= '0;
-      issue_band_bursts_q <= record_plan_q[issue_slot].band_bursts;
-      issue_bands_q       <= record_plan_q[issue_slot].bands;
-      issue_pitch_q       <= record_plan_q[issue_slot].pitch;
+      ar_burst_q         <= record_plan_q[issue_slot].first_burst;
+      band_burst_q       <= record_plan_q[issue_slot].first_burst;
+      issue_burst_q      <= '0;
+      issue_band_q       <= '0;
+      issue_last_burst_q <= record_plan_q[issue_slot].last_burst;
+      issue_bands_q      <= record_plan_q[issue_slot].bands;
+      issue_pitch_q      <= record_plan_q[issue_slot].pitch;
     end else if (ar_accept) begin
-      issue_any_q <= 1'b1;
       if (issue_band_end) begin
         band_burst_q  <= band_burst_q + TDI_BURST_ADDR_W'(issue_pitch_q);
         ar_burst_q    <= band_burst_q + TDI_BURST_ADDR_W'(issue_pitch_q);
@@ -423,7 +428,7 @@ module mgz_tdi_fill
       && (beat_index_q < head_plan.keep_end);
   assign beat_tile_end = (TILE_WORDS_W'(tile_row_q) == head_plan.tile_words - TILE_WORDS_W'(1));
   assign beat_range_end = (beat_index_q == head_plan.keep_end - BEAT_W'(1));
-  assign beat_band_end = (beat_index_q == head_plan.band_beats);
+  assign beat_band_end = (beat_index_q == head_plan.last_beat);
   assign burst_done = beat_valid_q && beat_last_q;
 
   // the head ends with its last burst, or at once when it has none due
