@@ -194,6 +194,7 @@ module mgz_tdi_blocks
   logic [SELECT_W-1:0] choice_select;
   logic [SELECT_W-1:0] offer_select;
   entry_record_t offer_record;
+  mgz_frame_err_e offer_err;
   logic candidate_kept_first;
   logic outcome_now;
   logic leave_now;
@@ -279,6 +280,8 @@ module mgz_tdi_blocks
   assign choice_select = buffer_stream_q[offer_choice][SELECT_W-1:0];
   assign offer_select = offer_q.stream[SELECT_W-1:0];
   assign offer_record = entry_record_q[choice_select][buffer_entry_q[offer_choice]];
+  // the TI block's error, else the fill's
+  assign offer_err = (offer_record.err != ERR_NONE) ? offer_record.err : buffer_err_q[offer_choice];
   assign candidate_kept_first = (offer_candidate_q[0] < offer_q.n_cells);
 
   // outcome, possibly in the cycle of the take
@@ -531,13 +534,7 @@ module mgz_tdi_blocks
                 stream: buffer_stream_q[offer_choice],
                 r: buffer_r_q[offer_choice],
                 last: buffer_last_q[offer_choice],
-                err:
-                (
-                offer_record.err != ERR_NONE
-                ) ?
-                offer_record.err
-                :
-                buffer_err_q[offer_choice],
+                err: offer_err,
                 n_cells: offer_record.shape.n_cells,
                 frame: offer_record.frame
             };
