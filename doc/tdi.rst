@@ -86,8 +86,8 @@ condition                                                    error
 code slot not valid                                          CODE_INVALID
 BITS not one of 2, 3, 4, 5, 6, 8, 9, 10, 12                  TABLE
 cell count not N_FEC x N_cells                               CELL_COUNT
-N_FEC 0 or above 1,023, COLS 0, N_cells not a multiple of    TABLE
-COLS, N_c above 2,048, no generator loaded for N_d, padded
+N_FEC 0 or above 1,023, COLS 0 or above 8, N_cells not a    TABLE
+multiple of COLS, N_c above 2,048, no generator loaded for N_d, padded
 size above half the region
 ===========================================================  ================
 
@@ -142,8 +142,10 @@ discarded before any beat of the next fill is stored.
 Offer and read-out
 ------------------
 
-A full buffer is offered (``mgz_tdi_offer_t``), the one filled first when both
-are full. The offer is stable while ``tdi_cellin_offer_valid`` is set. The
+A full buffer that holds its stream's next FEC block to leave is offered
+(``mgz_tdi_offer_t``). When both do, the one whose fill was chosen first goes
+first. The offer is stable while ``tdi_cellin_offer_valid`` is set, stays
+valid while locked and falls in the cycle after ADMIT or LEAVE. The
 cell input locks it with a one-cycle ``cellin_tdi_offer_take`` and ends the
 lock with a one-cycle ``cellin_tdi_offer_done`` and an outcome, in the same or
 a later cycle:
@@ -219,8 +221,11 @@ port                               dir     meaning
 =================================  ======  ==================================================
 
 ``tdi_regs_evt`` gives one error event for a failed or refused TI block with
-its cause, one for each DDR_READ FEC block, and one block event when a TI
-block's last FEC block leaves.
+its cause, one for each fill that ends with DDR_READ, and one block event
+when a TI block's last FEC block leaves. It carries at most one error event a
+cycle, and events that meet wait in a queue of four. A FEC block that is
+withdrawn after a DDR_READ fill and fails again when it is read again counts
+twice.
 
 Files
 -----

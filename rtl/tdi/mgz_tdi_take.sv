@@ -227,7 +227,8 @@ module mgz_tdi_take
       refuse_bits_q <= !bits_legal_q;
       refuse_count_q <= n_fec_large_q || (count_q != COUNT_W'(take_q.cell_count));
       refuse_table_q <= (take_q.n_fec == '0) || (take_q.n_fec > TDI_DESC_NFEC_W'(TDI_NFEC_MAX))
-          || (cfg_q.cols == '0) || (remainder_q != '0) || (n_c_q > WIDE_NC_W'(TDI_NC_MAX))
+          || (cfg_q.cols == '0) || (cfg_q.cols > TDI_COLS_W'(TDI_COLS_MAX)) || (remainder_q != '0)
+          || (n_c_q > WIDE_NC_W'(TDI_NC_MAX))
           || !generator_loaded_q || (TDI_REGION_W'(size_q) > cfg_q.region_size);
       frames_q <= ((take_q.n_fec == '0) || (take_q.n_fec > TDI_DESC_NFEC_W'(TDI_NFEC_MAX)))
           ? TDI_NFEC_W'(1) : TDI_NFEC_W'(take_q.n_fec);
