@@ -58,9 +58,12 @@ Band k starts at byte ``k * pitch * 64``, where ``pitch = ceil(B * N_c /
 16)`` is the band length in 64-byte bursts. Inside a band, tile c holds the B
 cells of column c in row order, and tiles follow in column order, so cell
 (row, column) is at byte ``(row div B) * pitch * 64 + (column * B + row mod
-B) * 4``. A padded TI block takes ``bands * pitch * 64`` bytes. The smallest
-TI buffer that takes every legal TI block is 2,245,632 bytes (short 256-QAM,
-N_FEC = 275, COLS = 5). Padding cells are written with unspecified values.
+B) * 4``. A padded TI block takes ``bands * pitch * 64`` bytes. DVB-T2 limits
+a TI block to 2^19 + 2^15 cells, and with COLS = 5 the smallest TI buffer that
+takes every such TI block is 2,245,632 bytes (short 256-QAM, N_FEC = 275).
+Other COLS values need other sizes (2,246,720 bytes for the same TI block with
+COLS = 3). The unit itself checks only the padded size against the TI buffer.
+Padding cells are written with unspecified values.
 
 Every access on the LPDDR port is an INCR burst of four 16-byte beats
 (``len`` 3, ``size`` 4), 64-byte aligned, with every strobe set, on ID 0.
