@@ -55,10 +55,10 @@ module mgz_tdi_turn
 
   localparam logic [TDI_ROOM_W-1:0] ROOM_FULL = TDI_ROOM_W'(TDI_TURN_BEATS);
 
-  // what the copy side keeps of a job
+  // what the copy side keeps of a job, its last beat of a band and last band
   typedef struct packed {
-    logic [BAND_WORDS_W-1:0] band_words;
-    logic [TDI_BANDS_W-1:0]  bands;
+    logic [BAND_WORDS_W-1:0] beat_last;
+    logic [TDI_BANDS_W-1:0]  band_last;
   } copy_job_t;
 
   // what the read-out keeps of a job; shift is log2(B) - 2
@@ -107,7 +107,10 @@ module mgz_tdi_turn
   assign job_rows_last = TDI_TILE_W'(write_turn_job.n_r) - TDI_TILE_W'(write_turn_job.rows) +
       write_turn_job.tile;
 
-  assign push_copy_job = '{band_words: job_band_words, bands: write_turn_job.bands};
+  assign push_copy_job = '{
+          beat_last: job_band_words - 1'b1,
+          band_last: write_turn_job.bands - 1'b1
+      };
 
   assign push_drain_job = '{
           n_c: write_turn_job.n_c,
@@ -170,8 +173,8 @@ module mgz_tdi_turn
 
   assign copy_block_end = cellin_tdi_copy_valid && cellin_tdi_copy_last;
   assign copy_band_end = cellin_tdi_copy_valid &&
-      (cellin_tdi_copy_last || copy_beat_q == copy_job.band_words - 1'b1);
-  assign copy_short = copy_block_end && copy_band_q != copy_job.bands - 1'b1;
+      (cellin_tdi_copy_last || copy_beat_q == copy_job.beat_last);
+  assign copy_short = copy_block_end && copy_band_q != copy_job.band_last;
   assign copy_job_pop = copy_block_end;
   assign push_block_end = '{end_word: copy_word_q + 1'b1, bands: copy_band_q + 1'b1};
 
@@ -278,23 +281,34 @@ module mgz_tdi_turn
   // complete bands and room
 
   logic [WORD_W-1:0] bands_ready_q;
-  logic band_take;
+  logic [WORD_W-1:0] bands_ready_up;
+  logic [WORD_W-1:0] bands_ready_down;
+  logic band_start;
+  logic band_take_q;
   logic [TDI_ROOM_W-1:0] room_q;
   logic free_valid_q;
   logic [BAND_WORDS_W-1:0] free_words_q;
   logic [TDI_ROOM_W-1:0] room_taken;
   logic [TDI_ROOM_W-1:0] room_freed;
 
+  // A band taken is counted a cycle later, off the read-out's control path,
+  // and a count of one with a take pending already reads as none.
+  assign bands_ready_up = bands_ready_q + 1'b1;
+  assign bands_ready_down = bands_ready_q - 1'b1;
   assign room_taken = cellin_tdi_copy_reserve ? TDI_ROOM_W'(cellin_tdi_copy_beats) : '0;
   assign room_freed = free_valid_q ? TDI_ROOM_W'(free_words_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bands_ready_q <= '0;
+      band_take_q <= 1'b0;
       room_q <= ROOM_FULL;
     end else begin
-      if (copy_band_end != band_take) begin
-        bands_ready_q <= copy_band_end ? bands_ready_q + 1'b1 : bands_ready_q - 1'b1;
+      band_take_q <= band_start;
+      if (copy_band_end && !band_take_q) begin
+        bands_ready_q <= bands_ready_up;
+      end else if (band_take_q && !copy_band_end) begin
+        bands_ready_q <= bands_ready_down;
       end
       room_q <= room_q - room_taken + room_freed;
     end
@@ -312,7 +326,6 @@ module mgz_tdi_turn
   logic [BAND_WORDS_W-1:0] drain_words_q;
   logic [COLUMN_GROUP_W-1:0] drain_group_q;
   logic [TDI_TILE_W-1:0] drain_row_q;
-  logic [1:0] drain_col_q;
   logic [CELL_ADDR_W-1:0] drain_addr_q;
   logic [BUFFER_W-1:0] drain_buffer_q;
   logic [BUFFERS-1:0] buffer_full_q;
@@ -327,7 +340,6 @@ module mgz_tdi_turn
   logic read_issue;
   logic read_group_end;
   logic read_band_end;
-  logic band_start;
   logic next_band_available;
   logic next_band_last;
   logic [TDI_BANDS_W-1:0] next_band;
@@ -341,43 +353,62 @@ module mgz_tdi_turn
   assign next_group_cols = next_group_last ? 3'(last_cols) + 3'd1 : 3'd4;
   assign tile_rows = TDI_TILE_W'(4) << drain_job.shift;
 
-  // lane placement: lane i takes cell k0 + i of the group's rows counted in
-  // group columns
-  logic [LANES-1:0][2:0] lane_down;
-  logic [LANES-1:0][1:0] lane_col;
-  logic [2:0] step_down;
-  logic [1:0] step_col;
+  // The lanes of the next read are placed a cycle ahead. Lane i takes cell
+  // k0 + i of the group's rows counted in group columns, which lies some rows
+  // down and in some column of the group. A new group starts at k0 = 0 with
+  // four columns or with the last group's width, and both are placed before
+  // it is known which one follows.
+  typedef struct packed {
+    logic [LANES-1:0][2:0] down;
+    logic [LANES-1:0][1:0] col;
+    logic [LANES-1:0][CELL_ADDR_W-1:0] offset;
+    logic [2:0] step_down;
+    logic [1:0] step_col;
+    logic [CELL_ADDR_W-1:0] step_offset;
+  } lanes_t;
 
-  logic [4:0] step_place;
+  logic [4:0][CELL_ADDR_W-1:0] row_offset;
+  lanes_t plan_step;
+  lanes_t plan_full;
+  lanes_t plan_last;
+  lanes_t plan;
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [4:0] lane_place;
-      lane_place = place(3'(drain_col_q) + 3'(lane), drain_cols_q);
-      lane_down[lane] = lane_place[4:2];
-      lane_col[lane] = lane_place[1:0];
-    end
-    step_place = place(3'(drain_col_q) + 3'(LANES), drain_cols_q);
-    step_down  = step_place[4:2];
-    step_col   = step_place[1:0];
-  end
+  logic [LANES-1:0][2:0] lane_down_q;
+  logic [LANES-1:0][1:0] lane_col_q;
+  logic [LANES-1:0][CELL_ADDR_W-1:0] lane_offset_q;
+  logic [2:0] step_down_q;
+  logic [1:0] step_col_q;
+  logic [CELL_ADDR_W-1:0] step_offset_q;
+  logic [TDI_TILE_W-1:0] drain_reads_q;
 
-  // the multiples of N_c that a step or a lane crosses
-  logic [3:0][CELL_ADDR_W-1:0] row_offset;
-
+  // the multiples of N_c that a lane or a step crosses
   assign row_offset[0] = '0;
   assign row_offset[1] = CELL_ADDR_W'(drain_job.n_c);
   assign row_offset[2] = CELL_ADDR_W'(drain_job.n_c) << 1;
   assign row_offset[3] = drain_job.n_c3;
+  assign row_offset[4] = CELL_ADDR_W'(drain_job.n_c) << 2;
 
-  logic [CELL_ADDR_W-1:0] step_offset;
+  assign plan_step = lanes_of(step_col_q, drain_cols_q, row_offset);
+  assign plan_full = lanes_of(2'd0, 3'd4, row_offset);
+  assign plan_last = lanes_of(2'd0, 3'(last_cols) + 3'd1, row_offset);
+  assign plan = !(band_start || read_group_end) ? plan_step : next_group_last ? plan_last : plan_full;
 
-  always_comb begin
-    case (step_down)
-      3'd1: step_offset = row_offset[1];
-      3'd2: step_offset = row_offset[2];
-      default: step_offset = CELL_ADDR_W'(drain_job.n_c) << 2;
-    endcase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_down_q   <= '0;
+      lane_col_q    <= '0;
+      lane_offset_q <= '0;
+      step_down_q   <= '0;
+      step_col_q    <= '0;
+      step_offset_q <= '0;
+    end else if (band_start || read_issue) begin
+      lane_down_q   <= plan.down;
+      lane_col_q    <= plan.col;
+      lane_offset_q <= plan.offset;
+      step_down_q   <= plan.step_down;
+      step_col_q    <= plan.step_col;
+      step_offset_q <= plan.step_offset;
+    end
   end
 
   logic [LANES-1:0][CELL_ADDR_W-1:0] lane_addr;
@@ -387,9 +418,8 @@ module mgz_tdi_turn
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      lane_addr[lane] = drain_addr_q + row_offset[lane_down[lane][1:0]] +
-          CELL_ADDR_W'(lane_col[lane]);
-      lane_row[lane] = drain_row_q + TDI_TILE_W'(lane_down[lane]);
+      lane_addr[lane] = drain_addr_q + lane_offset_q[lane];
+      lane_row[lane] = drain_row_q + TDI_TILE_W'(lane_down_q[lane]);
       lane_valid[lane] = lane_row[lane] < drain_rows_q;
       lane_held[lane] = copy_even_valid_q && !lane_addr[lane][2] &&
           lane_addr[lane][CELL_ADDR_W-1:3] == copy_even_pair_q;
@@ -412,16 +442,15 @@ module mgz_tdi_turn
   end
 
   assign read_issue = drain_busy_q && !buffer_full_q[drain_buffer_q];
-  assign read_group_end = read_issue && lane_row[LANES-1] == tile_rows - 1'b1 &&
-      3'(lane_col[LANES-1]) == drain_cols_q - 1'b1;
+  assign read_group_end = read_issue && drain_reads_q == TDI_TILE_W'(1);
   assign read_band_end = read_group_end && drain_group_last_q;
 
   assign next_band = drain_busy_q ? drain_band_q + 1'b1 : drain_band_q;
   assign next_band_last = block_end_valid && next_band == block_end.bands - 1'b1;
-  assign next_band_available = bands_ready_q != '0 && drain_job_valid &&
+  assign next_band_available = bands_ready_q != '0 &&
+      !(band_take_q && bands_ready_q == WORD_W'(1)) && drain_job_valid &&
       !(drain_busy_q && drain_last_q);
   assign band_start = next_band_available && (!drain_busy_q || read_band_end);
-  assign band_take = band_start;
 
   assign band_end_word = drain_last_q ? block_end.end_word : drain_word_q + WORD_W'(drain_words_q);
   assign drain_job_pop = read_band_end && drain_last_q;
@@ -437,8 +466,8 @@ module mgz_tdi_turn
       drain_words_q <= '0;
       drain_group_q <= '0;
       drain_row_q <= '0;
-      drain_col_q <= '0;
       drain_addr_q <= '0;
+      drain_reads_q <= '0;
       drain_buffer_q <= '0;
       drain_group_last_q <= 1'b0;
       drain_cols_q <= '0;
@@ -452,9 +481,13 @@ module mgz_tdi_turn
       if (read_group_end) begin
         drain_buffer_q <= following(drain_buffer_q);
       end
+      // a group of w columns takes w B / 4 reads
       if (band_start || read_group_end) begin
         drain_group_last_q <= next_group_last;
         drain_cols_q <= next_group_cols;
+        drain_reads_q <= TDI_TILE_W'(next_group_cols) << drain_job.shift;
+      end else if (read_issue) begin
+        drain_reads_q <= drain_reads_q - 1'b1;
       end
 
       if (band_start) begin
@@ -466,7 +499,6 @@ module mgz_tdi_turn
         drain_words_q <= drain_job.band_words;
         drain_group_q <= '0;
         drain_row_q   <= '0;
-        drain_col_q   <= '0;
         drain_addr_q  <= {drain_busy_q ? band_end_word : drain_word_q, 2'b00};
       end else if (read_band_end) begin
         drain_busy_q <= 1'b0;
@@ -476,12 +508,10 @@ module mgz_tdi_turn
       end else if (read_group_end) begin
         drain_group_q <= drain_group_q + 1'b1;
         drain_row_q   <= '0;
-        drain_col_q   <= '0;
         drain_addr_q  <= {drain_word_q + WORD_W'(drain_group_q) + 1'b1, 2'b00};
       end else if (read_issue) begin
-        drain_row_q  <= drain_row_q + TDI_TILE_W'(step_down);
-        drain_col_q  <= step_col;
-        drain_addr_q <= drain_addr_q + step_offset;
+        drain_row_q  <= drain_row_q + TDI_TILE_W'(step_down_q);
+        drain_addr_q <= drain_addr_q + step_offset_q;
       end
     end
   end
@@ -524,7 +554,7 @@ module mgz_tdi_turn
       s1_meta_q   <= group_meta;
       for (int lane = 0; lane < LANES; lane++) begin
         s1_lane_valid_q[lane] <= lane_valid[lane];
-        s1_lane_col_q[lane] <= lane_col[lane];
+        s1_lane_col_q[lane] <= lane_col_q[lane];
         s1_lane_row_q[lane] <= ROW_W'(lane_row[lane]);
         s1_lane_bank_q[lane] <= lane_addr[lane][1:0];
         s1_lane_half_q[lane] <= lane_addr[lane][2];
@@ -661,6 +691,23 @@ module mgz_tdi_turn
 
   function automatic logic [BUFFER_W-1:0] following(logic [BUFFER_W-1:0] buffer);
     return (buffer == BUFFER_W'(BUFFERS - 1)) ? '0 : buffer + 1'b1;
+  endfunction
+
+  function automatic lanes_t lanes_of(logic [1:0] first, logic [2:0] cols,
+                                      logic [4:0][CELL_ADDR_W-1:0] offsets);
+    lanes_t lanes;
+    logic [4:0] spot;
+    for (int lane = 0; lane < LANES; lane++) begin
+      spot = place(3'(first) + 3'(lane), cols);
+      lanes.down[lane] = spot[4:2];
+      lanes.col[lane] = spot[1:0];
+      lanes.offset[lane] = offsets[spot[4:2]] + CELL_ADDR_W'(spot[1:0]);
+    end
+    spot = place(3'(first) + 3'(LANES), cols);
+    lanes.step_down = spot[4:2];
+    lanes.step_col = spot[1:0];
+    lanes.step_offset = offsets[spot[4:2]];
+    return lanes;
   endfunction
 
   // cell n of the group's rows, counted in columns of width cols, as rows
