@@ -64,13 +64,14 @@ module mgz_tdi_write
   localparam int unsigned BURST_SHIFT = $clog2(TDI_BURST_BYTES);
   localparam int unsigned SENDS_W = $clog2(BEATS_DEPTH / TDI_BURST_BEATS + 2);
 
-  // what the burst side keeps of a job
+  // what the burst side keeps of a job, with its last band and last burst
+  // of a band
   typedef struct packed {
     logic [STREAM_W-1:0]         stream;
     logic                        entry;
     logic [TDI_BURST_ADDR_W-1:0] base;
-    logic [TDI_BANDS_W-1:0]      bands;
-    logic [TDI_PITCH_W-1:0]      pitch;
+    logic [TDI_BANDS_W-1:0]      band_last;
+    logic [TDI_PITCH_W-1:0]      burst_last;
   } burst_job_t;
 
   // one burst awaiting its response
@@ -98,8 +99,8 @@ module mgz_tdi_write
           stream: take_write_job.stream,
           entry: take_write_job.entry,
           base: take_write_job.shape.base,
-          bands: take_write_job.shape.bands,
-          pitch: take_write_job.shape.pitch
+          band_last: take_write_job.shape.bands - 1'b1,
+          burst_last: take_write_job.shape.pitch - 1'b1
       };
 
   assign write_turn_job_valid = take_write_valid;
@@ -224,7 +225,9 @@ module mgz_tdi_write
   aw_state_e aw_state_q;
   logic [TDI_BANDS_W-1:0] aw_band_q;
   logic [TDI_PITCH_W-1:0] aw_burst_q;
-  logic [TDI_BURST_ADDR_W-1:0] aw_offset_q;
+  logic aw_first_q;
+  logic [TDI_BURST_ADDR_W-1:0] aw_next_q;
+  logic [TDI_BURST_ADDR_W-1:0] burst_addr;
   mgz_frame_err_e aw_err_q;
   logic awvalid_q;
   logic [AXI_ADDR_W-1:0] awaddr_q;
@@ -242,7 +245,8 @@ module mgz_tdi_write
   logic send_done;
 
   assign aw_free = !awvalid_q || m_ddr_awready;
-  assign burst_last = aw_band_q == job.bands - 1'b1 && aw_burst_q == job.pitch - 1'b1;
+  assign burst_addr = aw_first_q ? job.base : aw_next_q;
+  assign burst_last = aw_band_q == job.band_last && aw_burst_q == job.burst_last;
   assign aw_fail = aw_state_q == AW_RUN && job_valid && (copy_failed || ddr_failed);
   assign burst_raise = aw_state_q == AW_RUN && job_valid && !aw_fail && aw_free &&
       unclaimed_q >= BEATS_COUNT_W'(TDI_BURST_BEATS) && outstanding != OUTSTANDING_W'(OUTSTANDING);
@@ -259,7 +263,8 @@ module mgz_tdi_write
       aw_slot_q <= '0;
       aw_band_q <= '0;
       aw_burst_q <= '0;
-      aw_offset_q <= '0;
+      aw_first_q <= 1'b1;
+      aw_next_q <= '0;
       aw_err_q <= ERR_NONE;
       awvalid_q <= 1'b0;
       awaddr_q <= '0;
@@ -267,7 +272,7 @@ module mgz_tdi_write
     end else begin
       if (burst_raise) begin
         awvalid_q <= 1'b1;
-        awaddr_q  <= AXI_ADDR_W'(job.base + aw_offset_q) << BURST_SHIFT;
+        awaddr_q  <= AXI_ADDR_W'(burst_addr) << BURST_SHIFT;
       end else if (m_ddr_awready) begin
         awvalid_q <= 1'b0;
       end
@@ -278,17 +283,18 @@ module mgz_tdi_write
 
       if (job_done) begin
         aw_state_q <= AW_RUN;
-        aw_slot_q <= (aw_slot_q == SLOT_W'(SLOTS - 1)) ? '0 : aw_slot_q + 1'b1;
-        aw_band_q <= '0;
+        aw_slot_q  <= (aw_slot_q == SLOT_W'(SLOTS - 1)) ? '0 : aw_slot_q + 1'b1;
+        aw_band_q  <= '0;
         aw_burst_q <= '0;
-        aw_offset_q <= '0;
-        aw_err_q <= ERR_NONE;
+        aw_first_q <= 1'b1;
+        aw_err_q   <= ERR_NONE;
       end else if (aw_fail) begin
         aw_state_q <= AW_FLUSH;
         aw_err_q   <= copy_failed ? ERR_CELL_READ : ERR_DDR_WRITE;
       end else if (burst_raise) begin
-        aw_offset_q <= aw_offset_q + 1'b1;
-        if (aw_burst_q == job.pitch - 1'b1) begin
+        aw_first_q <= 1'b0;
+        aw_next_q  <= burst_addr + 1'b1;
+        if (aw_burst_q == job.burst_last) begin
           aw_burst_q <= '0;
           aw_band_q  <= aw_band_q + 1'b1;
         end else begin
