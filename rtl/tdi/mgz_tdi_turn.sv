@@ -51,7 +51,6 @@ module mgz_tdi_turn
   // fills in a quarter of the time of the full group beside it, and two would
   // leave the output idle while the next full group waits for a buffer.
   localparam int unsigned BUFFERS = 3;
-  localparam int unsigned BUFFER_W = $clog2(BUFFERS);
 
   localparam logic [TDI_ROOM_W-1:0] ROOM_FULL = TDI_ROOM_W'(TDI_TURN_BEATS);
 
@@ -327,7 +326,7 @@ module mgz_tdi_turn
   logic [COLUMN_GROUP_W-1:0] drain_group_q;
   logic [TDI_TILE_W-1:0] drain_row_q;
   logic [CELL_ADDR_W-1:0] drain_addr_q;
-  logic [BUFFER_W-1:0] drain_buffer_q;
+  logic [BUFFERS-1:0] drain_buffer_q;
   logic [BUFFERS-1:0] buffer_full_q;
 
   logic [COLUMN_GROUP_W-1:0] last_group;
@@ -441,7 +440,7 @@ module mgz_tdi_turn
     end
   end
 
-  assign read_issue = drain_busy_q && !buffer_full_q[drain_buffer_q];
+  assign read_issue = drain_busy_q && (buffer_full_q & drain_buffer_q) == '0;
   assign read_group_end = read_issue && drain_reads_q == TDI_TILE_W'(1);
   assign read_band_end = read_group_end && drain_group_last_q;
 
@@ -468,7 +467,7 @@ module mgz_tdi_turn
       drain_row_q <= '0;
       drain_addr_q <= '0;
       drain_reads_q <= '0;
-      drain_buffer_q <= '0;
+      drain_buffer_q <= BUFFERS'(1);
       drain_group_last_q <= 1'b0;
       drain_cols_q <= '0;
       free_valid_q <= 1'b0;
@@ -519,7 +518,7 @@ module mgz_tdi_turn
   // read data into the transposer, one cycle after the read
 
   logic s1_valid_q;
-  logic [BUFFER_W-1:0] s1_buffer_q;
+  logic [BUFFERS-1:0] s1_buffer_q;
   logic s1_end_q;
   buffer_meta_t s1_meta_q;
   logic [LANES-1:0] s1_lane_valid_q;
@@ -585,19 +584,21 @@ module mgz_tdi_turn
   buffer_meta_t [BUFFERS-1:0] buffer_meta_q;
 
   always_ff @(posedge clk) begin
-    if (s1_valid_q) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        buffer_q[s1_buffer_q][s1_lane_col_q[lane]][s1_lane_row_q[lane]] <= s1_lane_cell[lane];
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      if (s1_valid_q && s1_buffer_q[buffer]) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          buffer_q[buffer][s1_lane_col_q[lane]][s1_lane_row_q[lane]] <= s1_lane_cell[lane];
+        end
       end
-    end
-    if (s1_end_q) begin
-      buffer_meta_q[s1_buffer_q] <= s1_meta_q;
+      if (s1_end_q && s1_buffer_q[buffer]) begin
+        buffer_meta_q[buffer] <= s1_meta_q;
+      end
     end
   end
 
   // beats out of the transposers
 
-  logic [BUFFER_W-1:0] empty_buffer_q;
+  logic [BUFFERS-1:0] empty_buffer_q;
   logic [1:0] empty_col_q;
   logic [QUAD_W-1:0] empty_quad_q;
   logic [1:0] empty_pad_q;
@@ -614,9 +615,16 @@ module mgz_tdi_turn
   logic [QUAD_W-1:0] last_quad;
   logic [BEAT_W-1:0] empty_beat;
 
-  assign empty_meta = buffer_meta_q[empty_buffer_q];
+  // buffers are selected one-hot
+  always_comb begin
+    empty_meta = '0;
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+      empty_meta |= empty_buffer_q[buffer] ? buffer_meta_q[buffer] : '0;
+    end
+  end
+
   assign last_quad = QUAD_W'((4'd1 << empty_meta.shift) - 1'b1);
-  assign empty_load = buffer_full_q[empty_buffer_q] && (!out_valid_q || write_turn_ready);
+  assign empty_load = (buffer_full_q & empty_buffer_q) != '0 && (!out_valid_q || write_turn_ready);
   assign empty_data_end = !empty_padding_q && 3'(empty_col_q) == empty_meta.cols - 1'b1 &&
       empty_quad_q == last_quad;
   assign empty_pad_end = empty_padding_q && empty_pad_q == 2'd1;
@@ -624,11 +632,11 @@ module mgz_tdi_turn
 
   always_comb begin
     empty_beat = '0;
-    if (!empty_padding_q) begin
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       for (int row = 0; row < CELLS_PER_BEAT; row++) begin
-        empty_beat[row*CELL_W+:CELL_W] = buffer_q[empty_buffer_q][empty_col_q][{
-          empty_quad_q, 2'(row)
-        }];
+        if (!empty_padding_q && empty_buffer_q[buffer]) begin
+          empty_beat[row*CELL_W+:CELL_W] |= buffer_q[buffer][empty_col_q][{empty_quad_q, 2'(row)}];
+        end
       end
     end
   end
@@ -636,7 +644,7 @@ module mgz_tdi_turn
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_full_q <= '0;
-      empty_buffer_q <= '0;
+      empty_buffer_q <= BUFFERS'(1);
       empty_col_q <= '0;
       empty_quad_q <= '0;
       empty_pad_q <= '0;
@@ -645,9 +653,9 @@ module mgz_tdi_turn
       out_last_q <= 1'b0;
     end else begin
       for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-        if (s1_end_q && s1_buffer_q == BUFFER_W'(buffer)) begin
+        if (s1_end_q && s1_buffer_q[buffer]) begin
           buffer_full_q[buffer] <= 1'b1;
-        end else if (empty_done && empty_buffer_q == BUFFER_W'(buffer)) begin
+        end else if (empty_done && empty_buffer_q[buffer]) begin
           buffer_full_q[buffer] <= 1'b0;
         end
       end
@@ -689,8 +697,8 @@ module mgz_tdi_turn
   assign turn_write_data  = out_data_q;
   assign turn_write_last  = out_last_q;
 
-  function automatic logic [BUFFER_W-1:0] following(logic [BUFFER_W-1:0] buffer);
-    return (buffer == BUFFER_W'(BUFFERS - 1)) ? '0 : buffer + 1'b1;
+  function automatic logic [BUFFERS-1:0] following(logic [BUFFERS-1:0] buffer);
+    return {buffer[BUFFERS-2:0], buffer[BUFFERS-1]};
   endfunction
 
   function automatic lanes_t lanes_of(logic [1:0] first, logic [2:0] cols,
@@ -701,12 +709,12 @@ module mgz_tdi_turn
       spot = place(3'(first) + 3'(lane), cols);
       lanes.down[lane] = spot[4:2];
       lanes.col[lane] = spot[1:0];
-      lanes.offset[lane] = offsets[spot[4:2]] + CELL_ADDR_W'(spot[1:0]);
+      lanes.offset[lane] = offsets[spot[3:2]] + CELL_ADDR_W'(spot[1:0]);
     end
     spot = place(3'(first) + 3'(LANES), cols);
     lanes.step_down = spot[4:2];
     lanes.step_col = spot[1:0];
-    lanes.step_offset = offsets[spot[4:2]];
+    lanes.step_offset = spot[4] ? offsets[4] : offsets[spot[3:2]];
     return lanes;
   endfunction
 
