@@ -187,6 +187,8 @@ module mgz_tdi_write
   logic response_error_q;
   logic ddr_failed;
   logic bready_q;
+  logic error_hold_q;
+  logic first_held;
 
   assign m_ddr_bready   = bready_q;
   assign response_pop   = m_ddr_bvalid && bready_q;
@@ -211,6 +213,18 @@ module mgz_tdi_write
   // with no earlier TI block's last burst due, a response belongs to the
   // TI block on the burst side
   assign ddr_failed = response_pop && response_error && blocks_due_q == '0;
+
+  // an error response holds the first burst of a TI block until every
+  // response due is in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_hold_q <= 1'b0;
+    end else if (response_pop && response_error) begin
+      error_hold_q <= 1'b1;
+    end else if (outstanding == '0) begin
+      error_hold_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,9 +260,13 @@ module mgz_tdi_write
 
   assign aw_free = !awvalid_q || m_ddr_awready;
   assign burst_addr = aw_first_q ? job.base : aw_next_q;
+
+  // A TI block whose bursts have all gone out may still fail, and the first
+  // burst of the next one then waits for the responses due.
+  assign first_held = aw_first_q && (error_hold_q || (response_pop && response_error));
   assign burst_last = aw_band_q == job.band_last && aw_burst_q == job.burst_last;
   assign aw_fail = aw_state_q == AW_RUN && job_valid && (copy_failed || ddr_failed);
-  assign burst_raise = aw_state_q == AW_RUN && job_valid && !aw_fail && aw_free &&
+  assign burst_raise = aw_state_q == AW_RUN && job_valid && !aw_fail && !first_held && aw_free &&
       unclaimed_q >= BEATS_COUNT_W'(TDI_BURST_BEATS) && outstanding != OUTSTANDING_W'(OUTSTANDING);
   assign flush_done = aw_state_q == AW_FLUSH && drop_done_q && outstanding == '0 && !awvalid_q;
   assign job_done = (burst_raise && burst_last) || flush_done;
