@@ -214,8 +214,7 @@ module mgz_tdi_write
   // TI block on the burst side
   assign ddr_failed = response_pop && response_error && blocks_due_q == '0;
 
-  // an error response holds the first burst of a TI block until every
-  // response due is in
+  // error hold
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_hold_q <= 1'b0;
