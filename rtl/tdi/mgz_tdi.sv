@@ -85,11 +85,24 @@ module mgz_tdi
     output logic m_ddr_rready
 );
 
+  // write jobs in flight, one slot each
+  localparam int unsigned TURN_SLOT_W = $clog2(2 * STREAMS);
+
   // take to records and writes
   logic take_blocks_valid;
   mgz_tdi_block_t take_blocks_block;
   logic take_write_valid;
   mgz_tdi_write_job_t take_write_job;
+
+  // corner turn and band writes
+  logic write_turn_job_valid;
+  mgz_tdi_shape_t write_turn_job;
+  logic turn_write_fail_valid;
+  logic [TURN_SLOT_W-1:0] turn_write_fail_slot;
+  logic turn_write_valid;
+  logic [AXI_DATA_W-1:0] turn_write_data;
+  logic turn_write_last;
+  logic write_turn_ready;
   logic [STREAMS-1:0] blocks_take_entry;
 
   // written TI blocks
@@ -192,7 +205,15 @@ module mgz_tdi
       .cellin_tdi_copy_valid  (cellin_tdi_copy_valid),
       .cellin_tdi_copy_data   (cellin_tdi_copy_data),
       .cellin_tdi_copy_error  (cellin_tdi_copy_error),
-      .cellin_tdi_copy_last   (cellin_tdi_copy_last)
+      .cellin_tdi_copy_last   (cellin_tdi_copy_last),
+      .write_turn_job_valid   (write_turn_job_valid),
+      .write_turn_job         (write_turn_job),
+      .turn_write_fail_valid  (turn_write_fail_valid),
+      .turn_write_fail_slot   (turn_write_fail_slot),
+      .turn_write_valid       (turn_write_valid),
+      .turn_write_data        (turn_write_data),
+      .turn_write_last        (turn_write_last),
+      .write_turn_ready       (write_turn_ready)
   );
 
   mgz_tdi_write #(
@@ -202,6 +223,14 @@ module mgz_tdi
       .rst_n                   (rst_n),
       .take_write_valid        (take_write_valid),
       .take_write_job          (take_write_job),
+      .write_turn_job_valid    (write_turn_job_valid),
+      .write_turn_job          (write_turn_job),
+      .turn_write_fail_valid   (turn_write_fail_valid),
+      .turn_write_fail_slot    (turn_write_fail_slot),
+      .turn_write_valid        (turn_write_valid),
+      .turn_write_data         (turn_write_data),
+      .turn_write_last         (turn_write_last),
+      .write_turn_ready        (write_turn_ready),
       .m_ddr_awid              (m_ddr_awid),
       .m_ddr_awaddr            (m_ddr_awaddr),
       .m_ddr_awlen             (m_ddr_awlen),
