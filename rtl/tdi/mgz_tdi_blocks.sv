@@ -455,6 +455,12 @@ module mgz_tdi_blocks
       end
       if (commit && !commit_failed) begin
         fill_valid_q <= 1'b1;
+      end
+
+      // A commit needs a free job register, so the job loads in every cycle
+      // in which the register is free; this keeps the commit checks out of
+      // the record multiplexer's path.
+      if (!fill_valid_q) begin
         fill_job_q <= '{
             buffer: commit_target,
             stream: STREAM_W'(commit_select),
