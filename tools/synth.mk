@@ -1,6 +1,6 @@
 # synthesis of each unit and of the whole large build at the slow corner
 
-SYNTH_UNITS := regs cellin demap bitdi pool seq ldpc bch out
+SYNTH_UNITS := regs cellin demap bitdi pool seq ldpc bch out tdi
 # units also run with the small build's parameters, and the parameters they take
 SMALL_UNITS := seq ldpc
 SMALL_UNIT_PARAMETERS := LANES
@@ -47,6 +47,9 @@ $(addprefix synth-,$(SYNTH_UNITS) top): synth-%: synth-check-platform
 	  grep -E '^ERROR' $(SYNTH_DIR)/$*/synth.log | head -n 5; exit 1; \
 	fi; \
 	exit $$parsed
+
+# the time deinterleaver is in neither build yet, so it has a list of its own
+synth-tdi: SYNTH_LIST := rtl/tdi/mgz_tdi.f
 
 # the whole small build, in build/synth/small/top/
 synth-top-small:
