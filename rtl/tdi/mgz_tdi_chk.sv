@@ -1,3 +1,5 @@
+// the reset is sampled as data in the disable clauses
+/* verilator lint_off SYNCASYNCNET */
 module mgz_tdi_chk
   import mgz_pkg::*;
   import mgz_tdi_pkg::*;
@@ -526,6 +528,7 @@ module mgz_tdi_chk
   );
 
 endmodule
+/* verilator lint_on SYNCASYNCNET */
 
 bind mgz_tdi mgz_tdi_chk #(
     .STREAMS(STREAMS)
