@@ -12,30 +12,42 @@ module mgz_tdi_formal
 #(
     parameter  int unsigned STREAMS      = 2,
     parameter  int unsigned NFEC_MAX     = 4,
+    parameter  bit          ONE_STREAM   = 1'b0,
     localparam int unsigned STREAM_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1
 ) (
-    input logic                            clk,
-    input logic                            take_request,
-    input logic             [STREAM_W-1:0] take_request_stream,
-    input logic                            take_blocks_valid,
-    input mgz_tdi_block_t                  take_blocks_block,
-    input logic                            write_blocks_done_valid,
-    input logic             [STREAM_W-1:0] write_blocks_done_stream,
-    input logic                            write_blocks_done_entry,
-    input mgz_frame_err_e                  write_blocks_done_err,
-    input logic             [ STREAMS-1:0] pool_tdi_stream_room,
-    input logic                            fill_blocks_ready,
-    input logic                            fill_blocks_done_valid,
-    input logic                            fill_blocks_done_buffer,
-    input mgz_frame_err_e                  fill_blocks_done_err,
-    input logic                            cellin_tdi_offer_take,
-    input logic                            cellin_tdi_offer_done,
-    input mgz_tdi_outcome_e                cellin_tdi_offer_outcome,
-    input logic                            readout_blocks_done_valid,
-    input logic                            readout_blocks_done_buffer
+    input logic clk,
+    input logic take_request,
+    input logic [STREAM_W-1:0] take_request_stream,
+    input logic take_answer,
+    input logic [1:0] take_error,
+    input logic [TDI_NFEC_W-1:0] take_n_fec,
+    input logic [TDI_ND_W-1:0] take_n_d,
+    input logic [TDI_CELLS_W-1:0] take_n_cells,
+    input logic [1:0] take_banks,
+    input logic write_done,
+    input logic [1:0] write_error,
+    input logic [STREAMS-1:0] pool_tdi_stream_room,
+    input logic fill_blocks_ready,
+    input logic fill_done,
+    input logic fill_error,
+    input logic cellin_tdi_offer_take,
+    input logic cellin_tdi_offer_done,
+    input mgz_tdi_outcome_e cellin_tdi_offer_outcome,
+    input logic readout_done
 );
 
   logic rst_n;
+  logic take_blocks_valid;
+  mgz_tdi_block_t take_blocks_block;
+  logic write_blocks_done_valid;
+  logic [STREAM_W-1:0] write_blocks_done_stream;
+  logic write_blocks_done_entry;
+  mgz_frame_err_e write_blocks_done_err;
+  logic fill_blocks_done_valid;
+  logic fill_blocks_done_buffer;
+  mgz_frame_err_e fill_blocks_done_err;
+  logic readout_blocks_done_valid;
+  logic readout_blocks_done_buffer;
   logic [STREAMS-1:0] blocks_take_entry;
   logic [STREAMS-1:0] tdi_cellin_ti_free;
   logic blocks_fill_valid;
@@ -145,66 +157,89 @@ module mgz_tdi_formal
     end else if (take_request) begin
       take_pending_q <= 1'b1;
       take_stream_q  <= take_request_stream;
-    end else if (take_blocks_valid) begin
+    end else if (take_answer) begin
       take_pending_q <= 1'b0;
     end
   end
 
-  // a TI block record as the take checks make it: a refused one has no
-  // cells and its error frames, an accepted one a legal cell count for its
-  // N_d; its TI buffer base only has to differ between entries
-  mgz_tdi_block_t block_used;
+  // a TI block record as the take checks make it, built from a few free
+  // inputs so that the fields the control only carries are constants: a
+  // refused block has no cells and its error frames, an accepted one a legal
+  // cell count for its N_d, and its TI buffer base only differs between entries
   logic [TDI_CELLS_W-1:0] cells_low;
   logic [TDI_CELLS_W-1:0] cells_high;
 
   always_comb begin
-    cells_low = TDI_CELLS_W'(32'd1 << (32'(take_blocks_block.shape.n_d) - 1));
-    cells_high = TDI_CELLS_W'(32'd1 << 32'(take_blocks_block.shape.n_d));
-    block_used = '0;
-    block_used.stream = take_blocks_block.stream;
-    block_used.entry = take_blocks_block.entry;
-    block_used.err = take_blocks_block.err;
-    block_used.shape.n_cells = take_blocks_block.shape.n_cells;
-    block_used.shape.n_d = take_blocks_block.shape.n_d;
-    block_used.shape.n_fec = take_blocks_block.shape.n_fec;
-    block_used.shape.cols = take_blocks_block.shape.cols;
-    block_used.shape.base = TDI_BURST_ADDR_W'({take_blocks_block.stream, take_blocks_block.entry});
-    block_used.frame.code_bank = take_blocks_block.frame.code_bank;
-    block_used.frame.table_bank = take_blocks_block.frame.table_bank;
+    take_blocks_valid = take_pending_q && take_answer;
+    take_blocks_block = '0;
+    take_blocks_block.stream = take_stream_q;
+    take_blocks_block.entry = blocks_take_entry[STREAM_IDX_W'(take_stream_q)];
+    case (take_error)
+      2'd0: take_blocks_block.err = ERR_NONE;
+      2'd1: take_blocks_block.err = ERR_CODE_INVALID;
+      2'd2: take_blocks_block.err = ERR_TABLE;
+      default: take_blocks_block.err = ERR_CELL_COUNT;
+    endcase
+    take_blocks_block.shape.n_fec = take_n_fec;
+    if (take_error == 2'd0) begin
+      take_blocks_block.shape.n_cells = take_n_cells;
+      take_blocks_block.shape.n_d = take_n_d;
+    end
+    take_blocks_block.shape.base = TDI_BURST_ADDR_W'({
+      take_blocks_block.stream, take_blocks_block.entry
+    });
+    take_blocks_block.frame.code_bank = take_banks[0];
+    take_blocks_block.frame.table_bank = take_banks[1];
+    cells_low = TDI_CELLS_W'(32'd1 << (32'(take_n_d) - 1));
+    cells_high = TDI_CELLS_W'(32'd1 << 32'(take_n_d));
+  end
+
+  // writes end in take order, fills in hand-over order and read-outs in
+  // admission order, each with any of its own results
+  always_comb begin
+    write_blocks_done_valid  = write_done;
+    write_blocks_done_stream = u_chk.write_queue_q[0].stream;
+    write_blocks_done_entry  = u_chk.write_queue_q[0].entry;
+    case (write_error)
+      2'd0: write_blocks_done_err = ERR_NONE;
+      2'd1: write_blocks_done_err = ERR_CELL_READ;
+      default: write_blocks_done_err = ERR_DDR_WRITE;
+    endcase
+    fill_blocks_done_valid = fill_done;
+    fill_blocks_done_buffer = (u_chk.open_q == 2'b10) ||
+        ((u_chk.open_q == 2'b11) && u_chk.open_older_q);
+    fill_blocks_done_err = fill_error ? ERR_DDR_READ : ERR_NONE;
+    readout_blocks_done_valid = readout_done;
+    readout_blocks_done_buffer = (u_chk.reading_q == 2'b10) ||
+        ((u_chk.reading_q == 2'b11) && u_chk.reading_older_q);
   end
 
   always_comb begin
     if (!rst_n) begin
-      assume (!take_request && !take_blocks_valid && !write_blocks_done_valid &&
-              !fill_blocks_done_valid && !cellin_tdi_offer_take && !cellin_tdi_offer_done &&
-              !readout_blocks_done_valid);
+      assume (!take_request && !take_answer && !write_done && !fill_done &&
+              !cellin_tdi_offer_take && !cellin_tdi_offer_done && !readout_done);
     end
     if (take_request) begin
       assume (!take_pending_q && (32'(take_request_stream) < STREAMS) &&
               tdi_cellin_ti_free[STREAM_IDX_W'(take_request_stream)]);
     end
     if (take_blocks_valid) begin
-      assume (take_pending_q && !take_request && (take_blocks_block.stream == take_stream_q));
-      assume (take_blocks_block.entry == blocks_take_entry[STREAM_IDX_W'(take_stream_q)]);
-      assume (take_blocks_block == block_used);
-      assume ((take_blocks_block.shape.n_fec != '0) &&
-              (32'(take_blocks_block.shape.n_fec) <= NFEC_MAX));
-      if (take_blocks_block.err == ERR_NONE) begin
-        assume ((32'(take_blocks_block.shape.n_d) >= TDI_ND_MIN) &&
-                (take_blocks_block.shape.n_cells > cells_low) &&
-                (take_blocks_block.shape.n_cells <= cells_high));
-      end else begin
-        assume (((take_blocks_block.err == ERR_CODE_INVALID) ||
-                 (take_blocks_block.err == ERR_TABLE) ||
-                 (take_blocks_block.err == ERR_CELL_COUNT)) &&
-                (take_blocks_block.shape.n_cells == '0));
+      assume ((take_n_fec != '0) && (32'(take_n_fec) <= NFEC_MAX));
+      if (take_error == 2'd0) begin
+        assume ((32'(take_n_d) >= TDI_ND_MIN) && (take_n_cells > cells_low) &&
+                (take_n_cells <= cells_high));
       end
     end
-    if (write_blocks_done_valid) begin
-      assume (u_chk.write_in_order && u_chk.write_error_known);
+    if (write_done) begin
+      assume ((u_chk.write_count_q != '0) && (write_error != 2'd3));
     end
-    if (fill_blocks_done_valid) begin
-      assume (u_chk.fill_done_open);
+    if (fill_done) begin
+      assume (u_chk.open_q != '0);
+    end
+    // the deep proof keeps one stream busy with pool room and a ready fill
+    // side, so it reaches the fourth FEC block of a TI block within its bound
+    if (ONE_STREAM) begin
+      assume ((take_request_stream == '0) && (pool_tdi_stream_room == '1) && fill_blocks_ready);
     end
     if (cellin_tdi_offer_take) begin
       assume (u_chk.offer_take_legal);
@@ -212,8 +247,8 @@ module mgz_tdi_formal
     if (cellin_tdi_offer_done) begin
       assume (u_chk.offer_done_legal);
     end
-    if (readout_blocks_done_valid) begin
-      assume (u_chk.readout_done_reading);
+    if (readout_done) begin
+      assume (u_chk.reading_q != '0);
     end
   end
 
