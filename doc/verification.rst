@@ -244,6 +244,134 @@ enters the decode queue in the cycle the queue hands one on, once behind a
 single frame and once behind several, and it fails unless both happen. The
 earlier tests of ``make sim-poolout`` made neither.
 
+LPDDR model
+-----------
+
+The time deinterleaver's LPDDR port is served in its benches by
+``dv/tb/tb_lpddr.sv``, an AXI4 slave in the core clock with a sparse memory of
+16-byte beats. A cell that was never written reads as ``0xDD`` above bits 25
+to 2 of its byte address. Each of the ``BANKS`` banks (8) keeps one open row.
+A burst's bank is its address divided by ``ROW_BYTES`` (2,048) modulo
+``BANKS``, and its row is its address divided by ``ROW_BYTES * BANKS``. A
+burst to the open row of its bank is a hit. Any other burst is a miss and
+opens its row.
+
+Reads and writes each complete in order. A read is accepted at its AR
+handshake, and a write once both its AW handshake and its last W beat have
+been taken, in either order. Bursts start in the order in which they were
+accepted, at most one read and one write a cycle, and none in a refresh
+window. A burst that nothing holds back starts in the cycle in which it is
+accepted. A write is stored when it starts, and a read takes its data then,
+so a read that starts in the same cycle as a write sees it. The first read
+beat or the write response is offered the hit or miss latency after the
+start, which the master sees one clock edge later. Further read beats follow
+one a cycle while ``rready`` is high and no stall is drawn. Refresh takes the last ``length`` cycles of every
+``period``, counting clock edges from time 0, and closes every row. Up to 64
+reads and 64 writes are outstanding, and up to 256 write beats may wait for
+their requests.
+
+================================  ============================================================
+knob                              effect
+================================  ============================================================
+``set_latency(hit, miss)``        cycles from a burst's start to its first read beat or its
+                                  write response (20 and 40)
+``set_refresh(period, length)``   refresh windows, off with 0 (the default)
+``set_stalls(aw, w, ar, r, b)``   percentage of cycles in which a channel's ready is low, or
+                                  in which a read beat or write response is not yet offered,
+                                  drawn with ``$urandom`` from the bench's seed (0)
+``hold_aw`` to ``hold_b``         the channel makes no progress from the next clock edge, and
+                                  a beat already offered stays until it is taken
+``inject_write_error(addr)``      the next burst accepted that covers ``addr`` answers SLVERR
+``inject_read_error(addr)``       the same for reads
+``inject_write_error_nth(n)``     the n-th write burst accepted after the call answers SLVERR
+``inject_read_error_nth(n)``      the same for reads
+``expect_violations``             a violation is printed and counted, with no ``$error``
+``peek_cell``, ``poke_cell``      backdoor access to the 32-bit cell at a byte address
+``clear_counters()``              zeroes the byte, burst and row counters
+================================  ============================================================
+
+A write that answers SLVERR leaves memory as it was. A read that answers
+SLVERR gives it on every beat, with the memory's data.
+
+======================================  ====================================================
+result                                  counted
+======================================  ====================================================
+``bursts_written``, ``bytes_written``   at each write response, the bytes of its W beats
+``bursts_read``, ``bytes_read``         at each read beat taken, a burst at its last beat
+``row_hits``, ``row_misses``            at each burst's start
+``violations``, ``rule_violations``     every violation, and by rule
+``reads_outstanding``,                  bursts accepted and not yet answered, and ``idle()``
+``writes_outstanding``                  when none are and no write beat waits
+======================================  ====================================================
+
+Every request and write beat taken is checked. A failure calls ``$error`` and
+counts once in ``violations`` and once under its rule. A strobe or length
+failure counts once a burst.
+
+=============  ======================================================================
+rule           failure
+=============  ======================================================================
+BURST          burst type not INCR
+LEN            ``len`` not 3
+SIZE           ``size`` not 4 (16 bytes)
+ALIGN          address not 64-byte aligned
+STROBE         a write beat with any strobe clear
+LAST           ``wlast`` before the fourth beat or missing on it, or a W burst whose
+               length differs from its request's
+ID             an ID other than the first one seen in the direction since time 0
+HANDSHAKE      ``awvalid``, ``wvalid`` or ``arvalid`` dropped, or its payload changed,
+               before its ready
+UNKNOWN        an unknown valid or ready, or unknown bits in a request taken
+=============  ======================================================================
+
+A burst that breaks a rule is still served, so that a bench does not hang. It
+has ``len + 1`` beats at consecutive 16-byte addresses from its address
+rounded down to 16 bytes, whatever its type and size, and W beats are split
+into bursts at ``wlast`` (or after 256 beats). Strobes are applied byte by
+byte. A reset drops every burst in flight, lowers every ready and valid and
+closes every row. Memory, counters, knobs, pending injected errors and the
+IDs seen are kept.
+
+``make test-lpddr`` runs the model's own bench (``dv/unit/lpddr``). Its master
+has random gaps of its own, and every read beat is compared with the bench's
+own copy of what was written or poked, or with the fill of an unwritten cell.
+
+=======================  ===================================================================
+test                     checks
+=======================  ===================================================================
+``patterns``             300 writes and 450 reads with 30% stalls on every channel at both
+                         ends, reads of poked data during the writes, and the counters
+``backdoor``             ``peek_cell`` and ``poke_cell`` against bursts, and the fill
+``latency_rows``         160 single bursts, reads and writes (some with their data ahead
+                         of the request), each answered exactly at its hit or miss
+                         latency at two settings, and the row counters equal to the
+                         bench's own count
+``row_counts``           200 pipelined writes, then 200 reads, with stalls, against the
+                         bench's count
+``refresh``              100 single reads at random phases, each answered exactly when
+                         the bench's own window rule puts its start, with rows closed by
+                         refresh, then a steady read stream whose data stops in the middle
+                         of every window, and which has no gap with refresh off
+``holds``                each hold alone: the held channel makes no handshake (or offers
+                         nothing) for 300 cycles while the others go on
+``errors_by_address``    SLVERR on the one write and the one read covering the addresses,
+                         memory unchanged by the failed write, each injection used once
+``errors_by_count``      SLVERR on the third write and the fifth and sixth reads, with
+                         stalls
+``violations``           a misaligned read and write, a wrong length on each side, partial
+                         strobes merged byte by byte, and a wrong burst type, size and ID,
+                         each counted under its rule and nothing else
+``outstanding``          exactly 64 reads accepted while ``rready`` is held low
+``reset``                bursts in flight dropped, answered writes kept, traffic after it
+=======================  ===================================================================
+
+Every test other than ``violations`` also fails on any violation. The bench
+passed on seeds 1 to 10. ``make test-lpddr-planted`` plants 20 bugs one at a
+time in copies of the model (latencies, refresh, the bank map, hits, error
+injection, the checks, the read limit, a hold, ``rlast``, strobes, the
+counters, and a read that starts ahead of a write in the same cycle) and
+fails unless each of them fails a test of the bench.
+
 Running
 -------
 

@@ -35,3 +35,9 @@ test-lpddr:
 	fi; \
 	echo "test-lpddr: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# bugs planted one at a time in copies of the model, each of which must fail
+# a test of the bench
+.PHONY: test-lpddr-planted
+test-lpddr-planted:
+	python3 $(LPDDR_DIR)/planted.py --build $(LPDDR_BUILD)/planted --seed $(LPDDR_SEED)

@@ -590,6 +590,32 @@ task automatic test_reset();
   end_test();
 endtask
 
+// a write and a read of the same burst taken in one cycle: the write
+// starts first, so the read returns the new data
+task automatic test_same_cycle();
+  longint unsigned base = 'h0A00_0000;
+  int unsigned aws;
+  int unsigned ars;
+  int unsigned lasts;
+  begin_test("same_cycle");
+  for (int n = 0; n < 20; n++) begin
+    longint unsigned addr = base + n * BURST_BYTES;
+    aws = aw_log.size();
+    ars = ar_log.size();
+    lasts = wlast_log.size();
+    aw_hold = 1'b1;
+    write_burst(addr, random_burst());
+    wait_count(wlast_log, lasts + 1, "write data");
+    aw_hold = 1'b0;
+    read_burst(addr);
+    wait_idle();
+    if (aw_log.size() != aws + 1 || ar_log.size() != ars + 1 || aw_log[aws] != ar_log[ars]) begin
+      error("write request and read not taken in the same cycle");
+    end
+  end
+  end_test();
+endtask
+
 initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
@@ -614,6 +640,7 @@ initial begin
   test_violations();
   test_outstanding();
   test_reset();
+  test_same_cycle();
 
   $display("%0d passed, %0d failed", passed, failed);
   if (failed != 0) $fatal(1, "lpddr model tests failed");
