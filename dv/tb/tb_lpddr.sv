@@ -165,7 +165,7 @@ module tb_lpddr #(
   logic [ID_W+ADDR_W+8+3+2+4+3-1:0] ar_held;
   logic [DATA_W+DATA_W/8:0] w_held;
 
-  // edges since time 0, reset or not; refresh windows follow it
+  // clock edges since time 0, in reset or not, which refresh windows follow
   longint unsigned cycle = 0;
 
   logic aw_ready_q;
@@ -362,8 +362,8 @@ module tb_lpddr #(
     return cycle + (hit ? longint'(hit_latency) : longint'(miss_latency));
   endfunction
 
-  // bursts start in order, at most one a cycle in each direction; writes
-  // first, so a read starting in the same cycle sees the new data
+  // bursts start in order, at most one a cycle in each direction, a write
+  // ahead of a read so that a read starting in the same cycle sees its data
   function automatic void start_write();
     request_t request = aw_queue.pop_front();
     int unsigned beats = w_bursts.pop_front();
@@ -552,7 +552,7 @@ module tb_lpddr #(
         if (ar_queue.size() != 0) start_read();
       end
 
-      // read data, in order; an offered beat stays until taken
+      // read data in order, an offered beat held until taken
       if (!s_ddr_rvalid || s_ddr_rready === 1'b1) begin
         if (r_queue.size() != 0 && r_queue[0].due <= cycle && !hold_r && !chance(r_stall_pct)) begin
           s_ddr_rvalid <= 1'b1;

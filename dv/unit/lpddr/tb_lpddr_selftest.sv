@@ -166,7 +166,7 @@ module tb_lpddr_selftest;
   longint unsigned bvalid_cycles = 0;
   longint unsigned beats_checked = 0;
 
-  // expected memory, one entry a beat; absent means never written
+  // expected memory, one entry a beat, absent where never written
   logic [DATA_W-1:0] shadow[longint unsigned];
   bit unknown_beat[longint unsigned];
 

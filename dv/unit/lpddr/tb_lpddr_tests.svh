@@ -17,7 +17,7 @@ task automatic wait_count(ref longint unsigned log[$], input int unsigned size, 
   if (log.size() < size) error($sformatf("no %s within %0d cycles", what, limit));
 endtask
 
-// one read alone on the port; its handshake and first valid cycle
+// one read alone on the port, with its handshake and first valid cycle
 task automatic isolated_read(longint unsigned addr, output longint unsigned accept,
                              output longint unsigned first);
   int unsigned ars = ar_log.size();
@@ -29,8 +29,8 @@ task automatic isolated_read(longint unsigned addr, output longint unsigned acce
   first  = r_first_log.size() > firsts ? r_first_log[firsts] : 0;
 endtask
 
-// one write alone on the port, optionally with its data ahead of its request;
-// accepted when both its request and its last beat are
+// one write alone on the port, optionally with its data ahead of its request,
+// accepted once both its request and its last beat are
 task automatic isolated_write(longint unsigned addr, bit data_first, output longint unsigned accept,
                               output longint unsigned response);
   int unsigned aws = aw_log.size();
@@ -136,8 +136,8 @@ task automatic test_backdoor();
   end_test();
 endtask
 
-// isolated bursts: exact latency by hit or miss and counts against the
-// bench's own row bookkeeping
+// isolated bursts, each answered exactly at its hit or miss latency, and the
+// counts against the bench's own row bookkeeping
 task automatic test_latency_rows();
   longint unsigned base = 'h0100_0000;
   longint unsigned accept;
@@ -194,7 +194,7 @@ task automatic test_latency_rows();
   end_test();
 endtask
 
-// pipelined bursts under stalls: each direction starts in order, so the
+// pipelined bursts under stalls, where each direction starts in order, so the
 // counts follow from the order of the requests
 task automatic test_row_counts();
   longint unsigned base = 'h0200_0000;
@@ -319,7 +319,7 @@ task automatic test_refresh();
       if (gap >= 12) begin
         longint unsigned window = r_beat_log[n] - r_beat_log[n] % period + period - length;
         gaps++;
-        // the gap starts around a window, in the data of bursts started old_beat it
+        // the gap starts around a window, in the data of bursts started before it
         if (window > r_beat_log[n] + 8) window -= period;
         if (pass == 1 || r_beat_log[n] > window + 40 + 12) begin
           error($sformatf("gap of %0d cycles after a beat at %0d", gap, r_beat_log[n]));
@@ -327,7 +327,7 @@ task automatic test_refresh();
       end
     end
     if (pass == 0) begin
-      // the middle of every window is silent: no burst started in it
+      // no burst starts in a window, so its middle is silent
       for (
           longint unsigned window = r_beat_log[beat_start] - r_beat_log[beat_start] % period +
                period - length;
@@ -470,7 +470,7 @@ task automatic test_errors_by_count();
   end_test();
 endtask
 
-// each rule broken once; the model reports and counts without stopping
+// each rule broken once, reported and counted by the model without stopping
 task automatic test_violations();
   longint unsigned base = 'h0700_0000;
   request_t request;
@@ -570,7 +570,7 @@ task automatic test_reset();
   reset_pulse();
   if (!u_lpddr.idle()) error("bursts left after reset");
   if (answered == 0 || answered == 40)
-    error($sformatf("%0d writes answered old_beat reset", answered));
+    error($sformatf("%0d writes answered before reset", answered));
   for (int unsigned n = 0; n < answered; n++) begin
     for (int unsigned word = 0; word < 16; word++) begin
       if (u_lpddr.peek_cell(
@@ -590,8 +590,8 @@ task automatic test_reset();
   end_test();
 endtask
 
-// a write and a read of the same burst taken in one cycle: the write
-// starts first, so the read returns the new data
+// a write and a read of the same burst taken in one cycle, where the write
+// starts first and the read returns the new data
 task automatic test_same_cycle();
   longint unsigned base = 'h0A00_0000;
   int unsigned aws;
