@@ -265,10 +265,10 @@ accepted. A write is stored when it starts, and a read takes its data then,
 so a read that starts in the same cycle as a write sees it. The first read
 beat or the write response is offered the hit or miss latency after the
 start, which the master sees one clock edge later. Further read beats follow
-one a cycle while ``rready`` is high and no stall is drawn. Refresh takes the last ``length`` cycles of every
-``period``, counting clock edges from time 0, and closes every row. Up to 64
-reads and 64 writes are outstanding, and up to 256 write beats may wait for
-their requests.
+one a cycle while ``rready`` is high and no stall is drawn. Refresh takes the
+last ``length`` cycles of every ``period``, counting clock edges from time 0,
+and closes every row. Up to 64 reads and 64 writes are outstanding, and up to
+256 write beats may wait for their requests.
 
 ================================  ============================================================
 knob                              effect
@@ -278,7 +278,7 @@ knob                              effect
 ``set_refresh(period, length)``   refresh windows, off with 0 (the default)
 ``set_stalls(aw, w, ar, r, b)``   percentage of cycles in which a channel's ready is low, or
                                   in which a read beat or write response is not yet offered,
-                                  drawn with ``$urandom`` from the bench's seed (0)
+                                  drawn with ``$urandom`` from the bench's seed (0 by default)
 ``hold_aw`` to ``hold_b``         the channel makes no progress from the next clock edge, and
                                   a beat already offered stays until it is taken
 ``inject_write_error(addr)``      the next burst accepted that covers ``addr`` answers SLVERR
@@ -305,8 +305,8 @@ result                                  counted
 ======================================  ====================================================
 
 Every request and write beat taken is checked. A failure calls ``$error`` and
-counts once in ``violations`` and once under its rule. A strobe or length
-failure counts once a burst.
+counts once in ``violations`` and once under its rule. Strobe failures count
+once a burst.
 
 =============  ======================================================================
 rule           failure
@@ -316,8 +316,8 @@ LEN            ``len`` not 3
 SIZE           ``size`` not 4 (16 bytes)
 ALIGN          address not 64-byte aligned
 STROBE         a write beat with any strobe clear
-LAST           ``wlast`` before the fourth beat or missing on it, or a W burst whose
-               length differs from its request's
+LAST           ``wlast`` before the fourth beat or missing on it, and apart from that a
+               W burst whose length differs from its request's
 ID             an ID other than the first one seen in the direction since time 0
 HANDSHAKE      ``awvalid``, ``wvalid`` or ``arvalid`` dropped, or its payload changed,
                before its ready
@@ -348,12 +348,16 @@ test                     checks
                          bench's own count
 ``row_counts``           200 pipelined writes, then 200 reads, with stalls, against the
                          bench's count
-``refresh``              100 single reads at random phases, each answered exactly when
-                         the bench's own window rule puts its start, with rows closed by
-                         refresh, then a steady read stream whose data stops in the middle
-                         of every window, and which has no gap with refresh off
-``holds``                each hold alone: the held channel makes no handshake (or offers
-                         nothing) for 300 cycles while the others go on
+``mixed_rows``           300 writes and 300 reads at once with stalls and refresh, every
+                         start worked out from the handshake times by the rules above,
+                         the counts against the bench's and no answer ahead of its latency
+``refresh``              900 single reads, 800 of them at every phase of a short period
+                         and its window edges, each answered exactly when the bench's own
+                         window rule puts its start, with rows closed by refresh, then a
+                         steady read stream whose data stops in the middle of every
+                         window, and which has no gap with refresh off
+``holds``                each hold alone, with no handshake on the held channel (or
+                         nothing offered) for 300 cycles while the others go on
 ``errors_by_address``    SLVERR on the one write and the one read covering the addresses,
                          memory unchanged by the failed write, each injection used once
 ``errors_by_count``      SLVERR on the third write and the fifth and sixth reads, with
@@ -363,14 +367,17 @@ test                     checks
                          each counted under its rule and nothing else
 ``outstanding``          exactly 64 reads accepted while ``rready`` is held low
 ``reset``                bursts in flight dropped, answered writes kept, traffic after it
+``same_cycle``           a write and a read of one burst taken in the same cycle, where the
+                         read returns the new data
 =======================  ===================================================================
 
 Every test other than ``violations`` also fails on any violation. The bench
-passed on seeds 1 to 10. ``make test-lpddr-planted`` plants 20 bugs one at a
+passed on seeds 1 to 20. ``make test-lpddr-planted`` plants 22 bugs one at a
 time in copies of the model (latencies, refresh, the bank map, hits, error
 injection, the checks, the read limit, a hold, ``rlast``, strobes, the
-counters, and a read that starts ahead of a write in the same cycle) and
-fails unless each of them fails a test of the bench.
+counters, more than one write started a cycle, a window one cycle early, and a
+read that starts ahead of a write in the same cycle) and fails unless each of
+them fails a test of the bench.
 
 Running
 -------

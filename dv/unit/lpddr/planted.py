@@ -85,6 +85,14 @@ BUGS = {
         "beat.last = n + 2 == request.beats;",
     ),
     "hits_not_cleared": ("    row_hits = 0;\n", ""),
+    "writes_unlimited_a_cycle": (
+        "        if (aw_queue.size() != 0 && w_bursts.size() != 0) start_write();",
+        "        while (aw_queue.size() != 0 && w_bursts.size() != 0) start_write();",
+    ),
+    "refresh_window_early": (
+        "return at % refresh_period >= refresh_period - refresh_length;",
+        "return at % refresh_period + 1 >= refresh_period - refresh_length;",
+    ),
     "read_before_write": (
         "        if (aw_queue.size() != 0 && w_bursts.size() != 0) start_write();\n"
         "        if (ar_queue.size() != 0) start_read();",

@@ -252,6 +252,7 @@ task automatic test_refresh();
   int unsigned beat_start;
   int unsigned gaps;
   int unsigned windows;
+  int unsigned phases[64] = '{default: 0};
   begin_test("refresh");
   reset_pulse();
   bench_rows_close();
@@ -259,15 +260,27 @@ task automatic test_refresh();
   bench_misses = 0;
   u_lpddr.set_refresh(int'(period), int'(length));
   previous_start = now;
-  for (int n = 0; n < 100; n++) begin
+  for (int n = 0; n < 900; n++) begin
     longint unsigned addr = row_address(
         base, $urandom_range(1, 0), $urandom_range(1, 0), $urandom_range(31, 0)
     );
     longint unsigned start;
     bit closed = 1'b0;
     bit hit;
-    cycles($urandom_range(40, 0));
+    // then a short period, so that reads are taken at every phase
+    if (n == 100) begin
+      period = 64;
+      length = 8;
+      u_lpddr.set_refresh(int'(period), int'(length));
+      // windows of the old period may have closed rows until now, and the
+      // next window of the new one closes them all
+      cycles(2 * int'(period));
+      bench_rows_close();
+      previous_start = now;
+    end
+    cycles($urandom_range(n < 100 ? 40 : 7, 0));
     isolated_read(addr, accept, first);
+    if (n >= 100) phases[accept%period]++;
     start = accept;
     while (refresh_at(start, period, length)) start++;
     for (longint unsigned at = previous_start + 1; at < start; at++) begin
@@ -286,6 +299,11 @@ task automatic test_refresh();
             ));
     end
     previous_start = start;
+  end
+  foreach (phases[phase]) begin
+    if (phases[phase] == 0 && (phase + 1 >= period - length || phase == 0)) begin
+      error($sformatf("no read taken at phase %0d, at the edge of a window", phase));
+    end
   end
   if (delayed < 5 || closed_misses < 5) begin
     error($sformatf("only %0d reads delayed and %0d rows closed by refresh", delayed, closed_misses
@@ -616,6 +634,114 @@ task automatic test_same_cycle();
   end_test();
 endtask
 
+// reads and writes at once under stalls and refresh, with every start
+// worked out from the handshake times by the bench's own rules: in order in
+// each direction, one a cycle, none in a window, and a write ahead of a read
+task automatic test_mixed_rows();
+  longint unsigned base = 'h0B00_0000;
+  longint unsigned period = 250;
+  longint unsigned length = 30;
+  longint unsigned write_addrs[$];
+  longint unsigned read_addrs[$];
+  longint unsigned write_starts[$];
+  longint unsigned read_starts[$];
+  longint unsigned previous;
+  int unsigned aws;
+  int unsigned lasts;
+  int unsigned ars;
+  int unsigned firsts;
+  int unsigned bs;
+  int unsigned next_write = 0;
+  int unsigned next_read = 0;
+  begin_test("mixed_rows");
+  reset_pulse();
+  bench_rows_close();
+  bench_hits   = 0;
+  bench_misses = 0;
+  stalls(20);
+  u_lpddr.set_refresh(int'(period), int'(length));
+  aws = aw_log.size();
+  lasts = wlast_log.size();
+  ars = ar_log.size();
+  firsts = r_first_log.size();
+  bs = b_log.size();
+  previous = now;
+  fork
+    for (int n = 0; n < 300; n++) begin
+      longint unsigned addr = row_address(
+          base, $urandom_range(3, 0), $urandom_range(3, 0), $urandom_range(31, 0)
+      );
+      write_addrs.push_back(addr);
+      write_burst(addr, random_burst());
+      if ($urandom_range(3, 0) == 0) cycles($urandom_range(6, 1));
+    end
+    for (int n = 0; n < 300; n++) begin
+      longint unsigned addr = row_address(
+          base + 'h10_0000, $urandom_range(3, 0), $urandom_range(3, 0), $urandom_range(31, 0)
+      );
+      read_addrs.push_back(addr);
+      read_burst(addr);
+      if ($urandom_range(3, 0) == 0) cycles($urandom_range(6, 1));
+    end
+  join
+  wait_idle();
+
+  // starts in each direction
+  for (int unsigned n = 0; n < 300; n++) begin
+    longint unsigned start = aw_log[aws+n] > wlast_log[lasts+n] ? aw_log[aws+n] :
+        wlast_log[lasts+n];
+    if (n > 0 && start <= write_starts[n-1]) start = write_starts[n-1] + 1;
+    while (refresh_at(start, period, length)) start++;
+    write_starts.push_back(start);
+    start = ar_log[ars+n];
+    if (n > 0 && start <= read_starts[n-1]) start = read_starts[n-1] + 1;
+    while (refresh_at(start, period, length)) start++;
+    read_starts.push_back(start);
+  end
+
+  // both directions merged, rows closed by every window between starts
+  while (next_write < 300 || next_read < 300) begin
+    bit take_write = next_read == 300 ||
+        (next_write < 300 && write_starts[next_write] <= read_starts[next_read]);
+    longint unsigned start = take_write ? write_starts[next_write] : read_starts[next_read];
+    longint unsigned latency;
+    for (longint unsigned at = previous + 1; at < start; at++) begin
+      if (refresh_at(at, period, length)) begin
+        bench_rows_close();
+        break;
+      end
+    end
+    latency = bench_access(take_write ? write_addrs[next_write] : read_addrs[next_read]) ? 20 : 40;
+    // no answer ahead of its latency
+    if (take_write && b_log[bs+next_write] < start + latency + 1) begin
+      error($sformatf(
+            "write %0d answered at %0d, started at %0d", next_write, b_log[bs+next_write], start));
+    end
+    if (!take_write && r_first_log[firsts+next_read] < start + latency + 1) begin
+      error($sformatf(
+            "read %0d answered at %0d, started at %0d",
+            next_read,
+            r_first_log[firsts+next_read],
+            start
+            ));
+    end
+    previous = start;
+    if (take_write) next_write++;
+    else next_read++;
+  end
+  if (u_lpddr.row_hits != bench_hits || u_lpddr.row_misses != bench_misses) begin
+    error($sformatf(
+          "%0d hits and %0d misses, the bench counted %0d and %0d",
+          u_lpddr.row_hits,
+          u_lpddr.row_misses,
+          bench_hits,
+          bench_misses
+          ));
+  end
+  u_lpddr.set_refresh(0, 0);
+  end_test();
+endtask
+
 initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   void'($urandom(seed));
@@ -633,6 +759,7 @@ initial begin
   test_backdoor();
   test_latency_rows();
   test_row_counts();
+  test_mixed_rows();
   test_refresh();
   test_holds();
   test_errors_by_address();
