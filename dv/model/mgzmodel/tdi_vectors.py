@@ -261,6 +261,13 @@ def expand(case):
     for index, block in enumerate(blocks):
         if every and index % every == every - 1:
             block["code_valid"] = 0
+    # and some copies meet a read error halfway; a read error on the LPDDR
+    # port could fall on a fill that a withdrawal drops, so it is left out
+    every = spec.get("copy_error_every", 0)
+    for index, block in enumerate(blocks):
+        if every and index % every == every - 2 and block.get("code_valid", 1):
+            n_cells = frame_length(block["frame"]) // block["bits"]
+            block["inject"] = {"copy_error_beat": block["n_fec"] * n_cells // 8}
     # every stream keeps one COLS, as a PLP does
     cols_of = {}
     for block in blocks:

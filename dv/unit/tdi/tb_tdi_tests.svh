@@ -59,6 +59,13 @@ function automatic real check_rate(int count);
   return real'(cells) / real'(window);
 endfunction
 
+// one TI block of one short FEC block, the least that passes every stage
+task automatic test_single();
+  begin_test("single", "single");
+  run_case(case_limit(), 1'b1);
+  end_test();
+endtask
+
 task automatic test_t2_sizes();
   begin_test("t2_sizes", "t2_sizes");
   run_case(case_limit(), 1'b1);
@@ -118,6 +125,14 @@ endtask
 
 task automatic test_refusals();
   begin_test("refusals", "refusals");
+  run_case(case_limit(), 1'b1);
+  end_test();
+endtask
+
+// a refused TI block's error frames wait for the FEC block ahead of them in
+// their stream, which is still being filled
+task automatic test_refusal_behind_fill();
+  begin_test("refusal_behind_fill", "refusal_behind_fill");
   run_case(case_limit(), 1'b1);
   end_test();
 endtask
@@ -304,6 +319,7 @@ initial begin
   verbose = $test$plusargs("verbose");
   void'($value$plusargs("progress=%d", progress_every));
   repeat (4) @(negedge clk);
+  if (only == "" || only == "single") test_single();
   if (only == "" || only == "t2_sizes") test_t2_sizes();
   if (only == "" || only == "nfec_edges") test_nfec_edges();
   if (only == "" || only == "nc_cols1") test_nc_cols1();
@@ -312,6 +328,7 @@ initial begin
   if (only == "" || only == "min_buffer") test_min_buffer();
   if (only == "" || only == "cols1_stream") test_cols1_stream();
   if (only == "" || only == "refusals") test_refusals();
+  if (only == "" || only == "refusal_behind_fill") test_refusal_behind_fill();
   if (only == "" || only == "withdraw_holds") withdraw_case("withdraw_holds", 1'b0);
   if (only == "" || only == "withdraw_fills") withdraw_case("withdraw_fills", 1'b1);
   if (only == "" || only == "ddr_read_error") test_ddr_read_error();

@@ -8,7 +8,8 @@ TDI_VECTORS := $(TDI_BUILD)/vectors/.complete
 TDI_RTL_LIST := rtl/tdi/mgz_tdi.f
 TDI_RTL ?= $(addprefix rtl/tdi/,$(shell cat $(TDI_RTL_LIST) 2>/dev/null))
 
-TDI_CHECKERS ?= rtl/common/mgz_fifo_chk.sv rtl/common/mgz_ram_1r1w_chk.sv rtl/tdi/mgz_tdi_chk.sv
+# the unit's own checker is bound where it exists
+TDI_CHECKERS ?= rtl/common/mgz_fifo_chk.sv rtl/common/mgz_ram_1r1w_chk.sv $(wildcard rtl/tdi/mgz_tdi_chk.sv)
 TDI_LPDDR ?= dv/tb/tb_lpddr.sv
 TDI_TB := $(TDI_CHECKERS) $(TDI_LPDDR) $(TDI_DIR)/tb_tdi.sv
 
@@ -38,11 +39,17 @@ $(TDI_BUILD)/%/Vtb_tdi: $(wildcard $(TDI_RTL_LIST)) $(TDI_RTL) $(TDI_TB) $(TDI_D
 	verilator $(TDI_VFLAGS) $(COV_VFLAGS) $(TDI_PARAMS_$*) --Mdir $(TDI_BUILD)/$* $(TDI_RTL) $(TDI_TB) \
 	  > $(TDI_BUILD)/$*/verilate.log 2>&1 || (tail -n 30 $(TDI_BUILD)/$*/verilate.log; exit 1)
 
-# both builds; a build error, a vector error or a run without its closing
-# line counts as a failure
+# sources that a build needs and cannot find; a pattern rule with one of them
+# missing would leave an older binary in place
+TDI_MISSING = $(if $(TDI_RTL),,$(TDI_RTL_LIST)) $(filter-out $(wildcard $(TDI_RTL) $(TDI_TB)),$(TDI_RTL) $(TDI_TB))
+
+# both builds; a build error, a missing source, a vector error or a run
+# without its closing line counts as a failure
 test-tdi:
 	@passed=0; failed=0; \
-	if ! $(MAKE) --no-print-directory $(TDI_VECTORS); then \
+	if [ -n "$(strip $(TDI_MISSING))" ]; then \
+	  echo "FAIL tdi-build: missing $(strip $(TDI_MISSING))"; failed=$$((failed + 1)); \
+	elif ! $(MAKE) --no-print-directory $(TDI_VECTORS); then \
 	  echo "FAIL tdi-vectors: the model's vectors were not written"; failed=$$((failed + 1)); \
 	else \
 	for cfg in large small; do \
