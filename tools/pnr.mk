@@ -15,11 +15,11 @@ PNR_JOBS ?= 3
 # PNR_KEEP_DATABASES=1 keeps every stage's database of a run
 PNR_KEEP_DATABASES ?= 0
 # longest first, so that the short runs fill in beside them
-PNR_UNITS := ldpc bitdi pool bch regs demap cellin seq out
+PNR_UNITS := ldpc bitdi pool bch regs demap cellin seq out tdi
 PNR_RUNS := small $(PNR_UNITS)
 
 pnr_top = $(if $(filter small,$(1)),mgz_top,mgz_$(1))
-pnr_list = $(if $(filter small,$(1)),rtl/mgz_small.f,rtl/mgz_large.f)
+pnr_list = $(if $(filter small,$(1)),rtl/mgz_small.f,$(if $(filter tdi,$(1)),rtl/tdi/mgz_tdi.f,rtl/mgz_large.f))
 pnr_synth_dir = $(if $(filter small,$(1)),$(PNR_DIR)/synth/small/top,$(PNR_DIR)/synth/$(1))
 pnr_synth_target = $(if $(filter small,$(1)),synth-top-small,synth-$(1))
 pnr_two_clocks = $(filter small cellin,$(1))
