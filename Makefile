@@ -21,7 +21,7 @@ SV_SOURCES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
 all: lint test elab
 
-lint: lint-format $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS)) lint-tdi
 
 # every SystemVerilog file must be what the formatter makes of it
 lint-format:
@@ -38,11 +38,20 @@ $(addprefix lint-,$(BUILDS)): lint-%: rtl/mgz_%.f rtl/sim_checkers.f
 	$(VERILATOR) --lint-only -Wall --top-module mgz_top rtl/lint/waivers.vlt -F $< -F rtl/sim_checkers.f
 	$(SLANG) --quiet -Werror --top mgz_top -F $< -F rtl/sim_checkers.f
 
+# the time deinterleaver, in neither build yet, at both builds' stream counts
+# with its checkers bound
+.PHONY: lint-tdi
+lint-tdi: rtl/tdi/mgz_tdi.f rtl/tdi/mgz_tdi_chk.f
+	$(VERILATOR) --lint-only -Wall --top-module mgz_tdi -GSTREAMS=8 rtl/lint/waivers.vlt -F $< -F rtl/tdi/mgz_tdi_chk.f
+	$(VERILATOR) --lint-only -Wall --top-module mgz_tdi -GSTREAMS=2 rtl/lint/waivers.vlt -F $< -F rtl/tdi/mgz_tdi_chk.f
+	$(SLANG) --quiet -Werror --top mgz_tdi -G STREAMS=8 -F $< -F rtl/tdi/mgz_tdi_chk.f
+	$(SLANG) --quiet -Werror --top mgz_tdi -G STREAMS=2 -F $< -F rtl/tdi/mgz_tdi_chk.f
+
 # every suite prints its own "N passed, N failed" line; the runner adds them up
 # and starts the longest suites first
-TEST_SUITES ?= test-top-large test-top test-bch test-decoder-issue test-decoder-hazard test-decoder \
+TEST_SUITES ?= test-top-large test-top test-tdi test-bch test-decoder-issue test-decoder-hazard test-decoder \
 	test-decoder-small test-top-macros-large test-top-macros test-inpath test-cellin test-poolout \
-	test-regs test-header test-ram sim-ram model-test
+	test-regs test-header test-ram sim-ram test-tdi-addr test-lpddr model-test
 
 test:
 	@BUILD=$(BUILD) dv/run_tests.sh $(TEST_SUITES)

@@ -9,7 +9,7 @@ TDI_RTL_LIST := rtl/tdi/mgz_tdi.f
 TDI_RTL ?= $(addprefix rtl/tdi/,$(shell cat $(TDI_RTL_LIST) 2>/dev/null))
 
 # the unit's own checker is bound where it exists
-TDI_CHECKERS ?= rtl/common/mgz_fifo_chk.sv rtl/common/mgz_ram_1r1w_chk.sv $(wildcard rtl/tdi/mgz_tdi_chk.sv)
+TDI_CHECKERS ?= rtl/common/mgz_fifo_chk.sv rtl/common/mgz_ram_1r1w_chk.sv rtl/tdi/mgz_tdi_order_chk.sv rtl/tdi/mgz_tdi_chk.sv
 TDI_LPDDR ?= dv/tb/tb_lpddr.sv
 TDI_TB := $(TDI_CHECKERS) $(TDI_LPDDR) $(TDI_DIR)/tb_tdi.sv
 
