@@ -29,7 +29,6 @@ module mgz_tdi_take
   localparam int unsigned STEP_W = $clog2(TDI_CELLS_W + 1);
   localparam int unsigned TILE_SHIFT_W = 3;
   localparam int unsigned SIZE_W = TDI_BANDS_W + TDI_PITCH_W;
-  localparam int unsigned GEN_SELECT_W = $clog2(TDI_GENERATORS);
 
   typedef enum logic [3:0] {
     TAKE_IDLE,
@@ -72,8 +71,8 @@ module mgz_tdi_take
   logic [TDI_BURST_ADDR_W-1:0] base_q;
   logic generator_loaded_q;
   mgz_tdi_gen_t generator_q;
-  logic [GEN_SELECT_W-1:0] gen_select;
-  logic n_d_known;
+  logic gen_loaded;
+  mgz_tdi_gen_t gen_words;
 
   logic refuse_code_q;
   logic refuse_bits_q;
@@ -209,14 +208,22 @@ module mgz_tdi_take
       size_q <= SIZE_W'(bands_q * pitch_q);
       base_q <= TDI_BURST_ADDR_W'({cfg_q.region_base, 1'b0})
           + (entry_q ? TDI_BURST_ADDR_W'(cfg_q.region_size) : '0);
-      generator_loaded_q <= n_d_known && regs_tdi_gen_valid[gen_select];
-      generator_q <= n_d_known ? regs_tdi_gen[gen_select] : '0;
+      generator_loaded_q <= gen_loaded;
+      generator_q <= gen_words;
     end
   end
 
-  // N_d of a 15-bit N_cells is never above TDI_ND_MAX
-  assign n_d_known  = (n_d_q >= TDI_ND_W'(TDI_ND_MIN));
-  assign gen_select = GEN_SELECT_W'(n_d_q - TDI_ND_W'(TDI_ND_MIN));
+  // generator of N_d
+  always_comb begin
+    gen_loaded = 1'b0;
+    gen_words  = '0;
+    for (int unsigned g = 0; g < TDI_GENERATORS; g++) begin
+      if (n_d_q == TDI_ND_W'(TDI_ND_MIN + g)) begin
+        gen_loaded = regs_tdi_gen_valid[g];
+        gen_words  = regs_tdi_gen[g];
+      end
+    end
+  end
 
   // checks; the padded block must fit half the region, which is the region
   // size in 64-byte units. Above 1,023 FEC blocks the count cannot match,
