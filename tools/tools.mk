@@ -11,10 +11,15 @@ include tools/gate.mk
 
 .PHONY: elab $(addprefix elab-,$(BUILDS))
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-tdi
 
 $(addprefix elab-,$(BUILDS)): elab-%: rtl/mgz_%.f
 	$(GATESYN) lint --top mgz_top --rules chip --no-latches --clock clk --reset rst_n -F $<
+
+# the time deinterleaver, in neither build yet
+.PHONY: elab-tdi
+elab-tdi: rtl/tdi/mgz_tdi.f
+	$(GATESYN) lint --top mgz_tdi --rules chip --no-latches --clock clk --reset rst_n -F $<
 include tools/synth.mk
 include tools/pnr.mk
 
