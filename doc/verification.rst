@@ -636,6 +636,80 @@ but ``make test`` took 7,333 s against 4,862 s, so the whole run grew. How
 much of that growth is the new top-level tests (``input_rate_onepass`` in
 both builds) and how much the load on the other cores was not measured.
 
+The same RTL, with the time and cell deinterleaver's package added, was
+timed once more with ``.ci/run`` on a clean clone, confined to cores 0 and 1
+(``taskset -c 0,1``) with an empty ``HOME`` and ``CI=true``. The other six
+cores ran other simulations and proofs at a load average of about 5 to 10.
+The run took 2,586 s (43.1 minutes) from its start and 5,001 s of CPU time
+(4,619 s user and 382 s system time, from ``/usr/bin/time``). Every step
+passed except ``make lint``, which stopped at ``make lint-format`` because
+the package was not formatted, so its Verilator and slang runs did not run.
+They passed when run alone on the same two cores, where the whole of ``make
+-k lint`` took 72 s of CPU time. The steps took:
+
+========================  =====================
+step                      wall, CPU
+========================  =====================
+``make test-vectors``     128 s, 204 s
+``make elab``             18 s, 3 s
+``make lint``             16 s, 3 s (stopped)
+``make mutants-equiv``    331 s, 73 s
+``make mutants``          376 s, 247 s
+``make formal``           634 s, 195 s
+``make test-verilator``   1,410 s, 729 s
+``make test``             2,432 s, 2,765 s
+``make coverage``         2,455 s, 778 s
+========================  =====================
+
+Each step but ``make lint`` took between 38% and 60% of the CPU time that it
+took in the 100.1-minute run, ``make test`` the least, so the growth of that
+run came mostly from the load on the other cores. The two cores stayed busy
+to the end. ``make test`` and the last coverage test ended within 25 s of
+each other, so the order of the steps leaves no core idle and only less CPU
+time can shorten the run.
+
+``make test`` was also timed alone on the same two cores, from an empty build
+folder after ``make -j2 test-vectors`` (``taskset -c 0,1 make test``). It
+passed all 1,890 tests in 1,233 s with 2,394 s of CPU time. The figures are
+those that ``dv/run_tests.sh`` records in ``build/test-logs``:
+
+===========================  ===========  ==============
+CPU time                     alone        in ``.ci/run``
+===========================  ===========  ==============
+``make test-prepare``        577 s        678 s
+``test-top-large``           792 s        917 s
+``test-top``                 581 s        627 s
+``test-inpath``              106 s        125 s
+``test-decoder-issue``       88 s         103 s
+``test-top-macros-large``    75 s         101 s
+``test-top-macros``          57 s         68 s
+``test-decoder-hazard``      44 s         54 s
+``model-test``               24 s         32 s
+the other nine suites        49 s         58 s
+===========================  ===========  ==============
+
+The same work takes more CPU time the more the cores are shared, so CPU
+figures compare only between runs under the same load. Cores 0 and 1 of this
+machine share one physical core. One top-level test (``random_a``, small
+build) took 14.0 s of CPU time alone on core 0, 18.6 s while core 1 ran a
+second copy, 14.6 s while core 4 ran the second copy, and 20.5 s as one of six
+copies on cores 0 and 1. Beside the other steps of ``.ci/run``, where a
+dozen processes can wait for the two cores, every suite of ``make test``
+took 8% to 35% more CPU time than alone.
+
+Where the time goes was read from these runs. The top-level tests of both
+builds in the simulator took 1,713 s in ``.ci/run``, the unit benches'
+Verilator builds about 680 s, and the top-level coverage model with its 15
+tests and the report 1,507 s, of which its verilation took 108 s. The
+model's C++ holds 187 MB, 126 MB of it in files that hold coroutines,
+because Verilator inlines every task of the testbench into the initial block
+that dispatches the tests. The largest of these coroutines has 356,194
+lines. Verilator's ``-fno-inline-funcs`` refuses this testbench, whose tasks
+read the variables of ``tb``. The 15 coverage tests also run in the
+simulator in ``make test`` (about 120 s of CPU time in the small build,
+estimated from the batch's row times), and they stay there, so that every
+top-level test runs in both.
+
 Mutants
 -------
 
