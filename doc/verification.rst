@@ -638,8 +638,9 @@ both builds) and how much the load on the other cores was not measured.
 
 The same RTL, with the time and cell deinterleaver's package added, was
 timed once more with ``.ci/run`` on a clean clone, confined to cores 0 and 1
-(``taskset -c 0,1``) with an empty ``HOME`` and ``CI=true``. The other six
-cores ran other simulations and proofs at a load average of about 5 to 10.
+(``taskset -c 0,1``) with an empty ``HOME`` and ``CI=true``. Other
+simulations and proofs ran on the other six cores, and the machine's load
+average, the run's own processes included, stood between about 8 and 10.5.
 The run took 2,586 s (43.1 minutes) from its start and 5,001 s of CPU time
 (4,619 s user and 382 s system time, from ``/usr/bin/time``). Every step
 passed except ``make lint``, which stopped at ``make lint-format`` because
