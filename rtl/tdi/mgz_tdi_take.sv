@@ -45,6 +45,8 @@ module mgz_tdi_take
   mgz_tdi_take_t take_q;
   mgz_tdi_cfg_t cfg_q;
   logic entry_q;
+  logic [TDI_BURST_ADDR_W-1:0] base_first_q;
+  logic [TDI_BURST_ADDR_W-1:0] base_offset_q;
 
   logic bits_legal;
   logic [TDI_CELLS_W-1:0] table_cells;
@@ -157,6 +159,8 @@ module mgz_tdi_take
 
   always_ff @(posedge clk) begin
     if (state_q == TAKE_CELLS) begin
+      base_first_q  <= TDI_BURST_ADDR_W'({cfg_q.region_base, 1'b0});
+      base_offset_q <= entry_q ? TDI_BURST_ADDR_W'(cfg_q.region_size) : '0;
       bits_legal_q <= bits_legal;
       n_cells_q    <= table_cells;
     end
@@ -206,8 +210,7 @@ module mgz_tdi_take
     if (state_q == TAKE_SIZE) begin
       rows_q <= TDI_ROWS_W'(bands_q) << tile_shift_q;
       size_q <= SIZE_W'(bands_q * pitch_q);
-      base_q <= TDI_BURST_ADDR_W'({cfg_q.region_base, 1'b0})
-          + (entry_q ? TDI_BURST_ADDR_W'(cfg_q.region_size) : '0);
+      base_q <= base_first_q + base_offset_q;
       generator_loaded_q <= gen_loaded;
       generator_q <= gen_words;
     end
