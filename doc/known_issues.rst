@@ -328,6 +328,13 @@ Missed targets
   each group's writes in flight. The 12-lane proof of
   the four-word shift covers the issue decode and the rotator, not the rest
   of ``mgz_ldpc``, which elaborates at 360 and 90 lanes alone.
+- Formal: the deinterleaver's control proofs are bounded, at 18 cycles with
+  two streams (``tdi_order``) and 26 with one stream that always has pool room
+  and a ready fill side (``tdi_deep``). No induction or ``abc pdr`` run was
+  tried. They state safety only, so a control that stops offering or filling
+  passes them, and they do not check that a withdrawal happens only when
+  another stream's FEC block could go instead, nor the round-robin fill
+  choice, nor the count and timing of error events.
 - Formal: of the pool's eleven properties, only ``a_alloc_answer`` and
   ``a_grant_range`` are proved complete (``pool_answer``). The ownership,
   decoder-order, BCH-order and output-order proofs stay bounded at depths 14,

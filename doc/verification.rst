@@ -1379,6 +1379,81 @@ average of about 6, their CPU times were 89 seconds for the ownership proof,
 the invariant check one of 900.
 
 
+The deinterleaver's control, ``mgz_tdi_blocks``, is proved at two streams with
+TI blocks of 1 to 4 FEC blocks. A refused TI block has no cells, and an
+accepted one any cell count N_cells with 2^(N_d - 1) < N_cells <= 2^N_d for N_d
+from 11 to 15. The harness drives the control's other neighbours within their
+rules: the cell input takes only on a free entry and one take at a time,
+writes end in take order, fills end in hand-over order and only while handed
+over and not dropped, read-outs end in admission order, and the cell input
+takes and ends the lock of an offer as the specification allows. Every result
+(write, fill and read error, outcome, pool room) is free. Record fields that
+the control only carries are built as constants (the generator words, the
+frame other than its two bank bits, and the shape other than N_cells, N_d,
+N_FEC and the base). The properties sit in ``mgz_tdi_order_chk``, which sees
+the control's ports only and keeps its own record of each stream's two TI
+blocks, each FEC buffer's content and each stream's P counter. The unit's
+bound checker ``mgz_tdi_chk`` instantiates it, so every simulation of the unit
+runs the same properties as implications.
+
+=========================  ====================================================
+property                   statement
+=========================  ====================================================
+``a_free_entry``,          a stream shows a free entry only while it holds
+``a_entry_in_turn``,       fewer than two TI blocks, its entries are used in
+``a_take_in_turn``         turn, and a take lands on an entry no TI block holds
+``a_fill_in_order``        each fill reads the stream's next FEC block in
+                           order, past the FEC blocks of failed TI blocks and
+                           back to the withdrawn one, from a TI block whose
+                           write has ended without error
+``a_open_fill_held``,      no fill runs on an entry that is free, so no TI
+``a_take_buffers_clear``   buffer is written while it is read
+``a_fill_buffer_idle``,    a fill starts only in an empty buffer, a read-out
+``a_start_buffer``,        only in the full buffer that holds the admitted FEC
+``a_drop_not_reading``     block, and no drop touches a buffer being read out
+``a_offer_fields``,        the offer is the stream's next FEC block to leave,
+``a_offer_error``          with its TI block's fields, ``last`` on its last FEC
+                           block and the error of its TI block, write or fill
+``a_start_admitted``,      every admission starts one read-out, in its cycle or
+``a_start_due``            the next, and no read-out starts otherwise
+``a_start_shift``          the read-out's shift is P(r), the r-th bit-reversal
+                           candidate below N_cells, counted by the checker from
+                           every FEC block that leaves
+``a_start_job``            the read-out job carries the TI block's shape
+``a_offer_stable``,        the offer holds while shown, stays while locked, is
+``a_offer_kept_locked``,   withdrawn only when its stream has no pool room, and
+``a_withdraw_*``           the stream's running fills are dropped with it
+``a_bank_*``,              bank use and block events follow each take and each
+``a_block_event*``         TI block's end within a cycle
+=========================  ====================================================
+
+Both proofs are bounded and use Bitwuzla. ``tdi_order`` leaves both streams
+and every input free and is bounded at 18 cycles. ``tdi_deep`` keeps stream 0
+alone busy, with pool room and the fill side always ready, so it reaches a
+skipped P candidate within its bound of 26 cycles: the fourth FEC block of a
+TI block is the first that can skip one, and ``tdi_reach`` first admits such
+a block at step 24. The other cases occur within 18 cycles: a withdrawal with
+the same stream's next FEC block in the other buffer (step 13), a FEC block of
+a refused TI block leaving (step 9), a read error (step 12) and a return
+(step 9). A later FEC block of a stream's second TI block is first admitted
+at step 18, inside the bound of ``tdi_deep`` only, where a cover run of the
+same harness with one stream reaches it at the same step.
+
+Seven copies of the control, each with one planted fault, were run by hand
+against these proofs, and each failed: a P counter that moves only at
+admission (``a_start_shift``, at step 17, inside ``tdi_order``), a shift that never
+skips a candidate (``a_start_shift``, ``tdi_deep`` only), an entry freed when
+its last FEC block starts to fill (``a_free_entry``), a fill that starts in a
+buffer being read out (``a_fill_buffer_idle``), a fill position that does not
+advance, a fill from an entry whose write has not ended, and a withdrawal
+that does not send the next fill back (each ``a_fill_in_order``).
+
+All three pass (``make formal``). Run one at a time beside one other proof on
+the shared machine, their wall times were 327 seconds for ``tdi_order``, 944
+for ``tdi_deep`` and 120 for ``tdi_reach``. Each has a limit of 3,000 seconds
+in ``tdi.sby``.
+
+
 Gate-level simulation
 ---------------------
 
