@@ -9,6 +9,7 @@ module tb_tdi #(
   localparam int unsigned CORE_PERIOD = 2222;
   localparam longint unsigned WATCHDOG_CYCLES = 40_000_000;
   localparam int unsigned TAKE_ANSWER_CYCLES = 64;
+  localparam longint STALL_CYCLES = 100_000;
   localparam int unsigned ERR_CODES = 8;
 
   logic clk = 1'b0;

@@ -14,6 +14,7 @@ int room_flip_per_mille = 0;
 bit [STREAMS-1:0] room = '1;
 bit take_at_release = 1'b0;
 bit reset_req = 1'b1;
+longint last_progress = 0;
 bit verbose = 1'b0;
 int progress_every = 20000;
 
@@ -273,6 +274,14 @@ always @(posedge clk) begin
       end
     end
   end
+end
+
+// any beat, cell, take or outcome counts as progress
+always @(posedge clk) begin
+  if (cellin_tdi_copy_valid || tdi_cellin_take_done || cellin_tdi_offer_done ||
+      (tdi_cellin_cell_valid && cellin_tdi_cell_ready) || (m_ddr_awvalid && m_ddr_awready) ||
+      (m_ddr_arvalid && m_ddr_arready) || (m_ddr_rvalid && m_ddr_rready) || m_ddr_bvalid)
+    last_progress = longint'(cycle);
 end
 
 // progress lines for debugging a run
@@ -629,14 +638,19 @@ endfunction
 task automatic wait_done(longint limit);
   longint start;
   start = longint'(cycle);
-  while (!all_done() && longint'(cycle) - start < limit) @(negedge clk);
+  last_progress = start;
+  while (!all_done() && longint'(cycle) - start < limit &&
+         longint'(cycle) - last_progress < STALL_CYCLES)
+    @(negedge clk);
+  if (!all_done() && longint'(cycle) - last_progress >= STALL_CYCLES)
+    error($sformatf("no progress for %0d cycles", STALL_CYCLES));
   if (!all_done()) begin
     int pending;
     pending = 0;
     foreach (taken[i]) if (!taken[i].ended) pending++;
     error($sformatf(
           "not finished after %0d cycles: %0d takes queued, %0d TI blocks taken and not ended, %0d FEC blocks admitted and not read out, %0d reads due",
-          limit,
+          longint'(cycle) - start,
           take_q.size(),
           pending,
           cell_q.size(),
