@@ -4,6 +4,10 @@ function automatic longint case_limit();
   return 8 * case_cells() + 100_000;
 endfunction
 
+// cycles a test waits for its set-up step, far more than the copy, write and
+// fill of its TI blocks take
+localparam longint SETUP_CYCLES = 300_000;
+
 // full-rate settings: TI blocks waiting, pool room and ready held high
 task automatic full_rate_knobs();
   ready_pct = 100;
@@ -165,7 +169,7 @@ task automatic withdraw_case(string name, bit while_filling);
   lane_hold[a] = 1'b1;
   lane_return_pct = 0;
   queue_blocks();
-  wait_offer_of(a, case_limit(), "before the withdrawal");
+  wait_offer_of(a, SETUP_CYCLES, "before the withdrawal");
   if (while_filling) repeat (200) @(negedge clk);
   else repeat (4000) @(negedge clk);
   if (while_filling && u_lpddr.bytes_read >= 2 * per_fec)
@@ -189,7 +193,7 @@ task automatic withdraw_case(string name, bit while_filling);
   if (while_filling && withdraw_bytes_read >= 2 * per_fec)
     error("the withdrawal came after the other buffer had filled");
   start = longint'(cycle);
-  while (!blocks[1].ended && longint'(cycle) - start < case_limit()) @(negedge clk);
+  while (!blocks[1].ended && longint'(cycle) - start < SETUP_CYCLES) @(negedge clk);
   room[a] = 1'b1;
   wait_done(case_limit());
   end_checks(1'b0);
@@ -283,10 +287,10 @@ task automatic reset_case(string name, bit during_fill);
   take_q.push_back(blocks[0]);
   start = longint'(cycle);
   if (during_fill) begin
-    while (u_lpddr.bytes_read == 0 && longint'(cycle) - start < case_limit()) @(negedge clk);
+    while (u_lpddr.bytes_read == 0 && longint'(cycle) - start < SETUP_CYCLES) @(negedge clk);
     if (u_lpddr.bytes_read == 0) error("no fill started");
   end else begin
-    while (blocks[0].reserved < blocks[0].beats / 2 && longint'(cycle) - start < case_limit())
+    while (blocks[0].reserved < blocks[0].beats / 2 && longint'(cycle) - start < SETUP_CYCLES)
     @(negedge clk);
     if (blocks[0].reserved < blocks[0].beats / 2) error("the copy did not start");
   end
