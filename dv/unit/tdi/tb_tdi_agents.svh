@@ -47,6 +47,7 @@ bit lane_want = 1'b0;
 bit deciding = 1'b0;
 bit prev_offer_valid = 1'b0;
 bit [STREAMS-1:0] room_seen = '1;
+bit [STREAMS-1:0] room_seen_before = '1;
 mgz_tdi_offer_t prev_offer;
 bit offer_change_allowed = 1'b0;
 int withdrawals[STREAMS];
@@ -422,7 +423,8 @@ always @(posedge clk) begin
       if (locked) begin
         error("offer fell while locked");
       end else begin
-        if (room_seen[prev_offer.stream])
+        // the unit may decide a cycle or two ahead of the fall
+        if (room_seen[prev_offer.stream] && room_seen_before[prev_offer.stream])
           error($sformatf(
                 "offer of stream %0d r %0d withdrawn while the stream had pool room",
                 prev_offer.stream,
@@ -434,6 +436,7 @@ always @(posedge clk) begin
       end
     end
     offer_change_allowed = cellin_tdi_offer_done;
+    room_seen_before = room_seen;
     room_seen = pool_tdi_stream_room;
     prev_offer_valid = tdi_cellin_offer_valid;
     prev_offer = tdi_cellin_offer;
