@@ -115,16 +115,20 @@ cycle. Every reserved beat is delivered once, with no ready:
 block has ``cellin_tdi_copy_last`` and may hold fewer cells. A beat with
 ``cellin_tdi_copy_error`` fails the TI block with CELL_READ. The cell input
 may end such a copy early, with ``cellin_tdi_copy_last`` on a later beat, but
-still delivers every beat it reserved.
+still delivers every beat it reserved. A copy whose last beat comes before
+the TI block's last cell without an error beat also fails it with CELL_READ.
 
 The write side takes up to four cells a cycle into a corner-turn ring of
 16,384 cells, in whole bands, and writes each complete band to LPDDR in tile
 order. The last band of a TI block is complete after its last row. A TI block
 becomes readable once every write response of its bursts has returned OKAY. A
 write error fails it with DDR_WRITE. After a copy or write error the write side
-issues no further burst of that TI block, takes and discards its remaining
-copy beats, and waits for every write response still due before the first
-burst of the next TI block.
+issues no further burst of that TI block and takes and discards its remaining
+copy beats. Write responses return in order and each counts for the TI block
+whose burst it answers. A first burst of a later TI block that has not gone
+out when the error is seen waits until every response still due has
+returned, and bursts of a later TI block that are already out are
+unaffected.
 
 Fill
 ----
