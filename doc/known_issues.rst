@@ -308,9 +308,38 @@ These do not fail a test today.
   read would not need them. The kit's own Verilog models of the macros are
   not used, because the fakeram ones OR the write data into the word and
   that of fakeregfile_64x64 has the one-port fakeram pins.
+- Time and cell deinterleaver, as a unit:
+
+  - Its memories take 256 macros (``make synth-tdi``). The two FEC buffers
+    are 128 macros of 256 x 64 bits, and the corner-turn ring 128 register
+    files of 64 x 64 bits in front of transposers of about 6,100 flops. The
+    wrapper picks these shapes, and a design on the 256 x 256 macros was not
+    tried.
+  - The corner-turn ring holds exactly two bands of 8,192 cells and frees a
+    band only after its whole read-out, so a copy with such bands (N_c of
+    512 or 2,048) runs at 0.98 beat a cycle. This was measured in the write
+    side's own harness, not by a committed test.
+  - With 32 write bursts awaiting their responses, the write channel keeps
+    one beat a cycle only while responses return within about 128 cycles.
+    With random in-order responses of up to 200 cycles it fell to 0.52 to
+    0.64 beat a cycle in the same harness.
+  - The control keeps up to four error events in a queue that has no guard
+    against overflow. Overflow needs more than one error event a cycle for
+    several cycles in a row, which the take, write and fill sides cannot give
+    at their rates, but no check shows it.
+  - ``mgz_tdi_blocks`` needs STREAMS to be a power of two, and the address
+    generator trusts its job, which the take checks keep legal.
+  - The LPDDR model has no bank busy times, read-write turnaround or shared
+    data bus, so the read latency under load comes only from queueing.
 
 Missed targets
 --------------
+
+- Clock of the time and cell deinterleaver: ``make synth-tdi`` meets 2,222 ps
+  at the estimate (+99 ps), and its layout meets it at both corners (``make
+  pnr-tdi``), but with ideal clocks and no repair it misses by 163 ps, from
+  the write side's job queue (its bypass register) into the next burst
+  address. The queue's head was not registered apart.
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
   design and holds 52,292 flops (``make synth-bitdi``), against a target of
@@ -479,14 +508,17 @@ Features not built yet
 
 - Column-row mode with parity reordering is served only for the DVB-S2 shapes
   (two parity columns without twist, ``Q <= 72``), as the specification lists.
-- The hardware time and cell deinterleaver over an LPDDR port is not built.
-  Its reference model (``dv/model/mgzmodel/timeinterleave.py``, with the
-  transmitter's interleavers, the team's generator taps and the LPDDR layout)
-  and the package of its shared definitions (``rtl/tdi/mgz_tdi_pkg.sv``) are
-  in the tree, and no build lists the package yet. The unit, its port, its
-  registers, the cell input's changes and its tests are still to come, so
-  the covering tests of design review rows R-36 to R-55 are planned and do
-  not exist yet.
+- The hardware time and cell deinterleaver is built and tested as a unit
+  only (``rtl/tdi``, :doc:`tdi`). Neither build lists it, so the block has no
+  LPDDR port yet. Still to come are its registers (per-stream region and
+  COLS, the generator words, the TI counters, the DDR_WRITE and DDR_READ error
+  codes and interrupt causes, and VERSION 0x00010200), the cell input's
+  changes (SOURCE memory time-interleaved, the take of TI descriptors, the
+  copy reader on the system port and the lane's admission of offered FEC
+  blocks), ``doc/interface.rst``, the C header, the top-level tests of both
+  builds, the whole builds' synthesis and layout with it, and the README's
+  release 1.2. The covering tests of design review rows R-36 to R-55 at the
+  top level are therefore planned.
 - The rest of the requirements' later work is not built: a second 360-lane
   core with per-stream completion reordering, baseband descrambling and mode
   adaptation to transport-stream and GSE output, and iterative demapping with
