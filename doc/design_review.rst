@@ -405,9 +405,9 @@ covering test marked *planned* does not exist yet and is listed in
        and carries them with every offer, and admission uses them. The
        banks stay in use until its last FEC block is admitted or
        discarded.
-     - *planned*: top-level test that commits new tables to the stream's
-       other bank while the TI block's FEC blocks are admitted, both
-       builds
+     - ``test-tdi`` (every offer carries the banks of its take); *planned*:
+       top-level test that commits new tables to the stream's other bank while
+       the TI block's FEC blocks are admitted, both builds
    * - R-37
      - Two generator steps a cycle give two valid addresses in most
        cycles, of which the lane takes one, and a P(r) stepped once a
@@ -418,8 +418,9 @@ covering test marked *planned* does not exist yet and is listed in
      - The generator looks at its next two candidates, emits the first
        and steps once when it is below N_cells, and otherwise emits the
        second and steps twice. P is stepped until below N_cells.
-     - model self-test of every N_d (``make model-test``); *planned*:
-       unit bench of the address generator against the model
+     - model self-test of every N_d (``make model-test``) and ``make
+       test-tdi-addr``, the address generator and the read-out against the
+       model for every N_d and DVB-T2 FEC block size
    * - R-38
      - Copying a TI block through the ring reader stopped the memory
        lane. A first TI block of normal 256-QAM with N_FEC = 68 takes
@@ -430,9 +431,8 @@ covering test marked *planned* does not exist yet and is listed in
        channel by ID, with a limit on outstanding reads, so the memory
        lane keeps carrying memory frames during a copy and during LPDDR
        stalls.
-     - *planned*: long TI block copy with the LPDDR write channel held
-       while memory streams run at full rate, input rate and issue share
-       measured
+     - *planned*: long TI block copy with the LPDDR write channel held while
+       memory streams run at full rate, input rate and issue share measured
    * - R-39
      - Padding makes the largest legal TI blocks bigger than 2^19 + 2^15
        cells. Short 256-QAM with N_FEC = 275 (556,875 cells, N_r = 405,
@@ -442,9 +442,9 @@ covering test marked *planned* does not exist yet and is listed in
      - The specification gives the size of the padded matrix and the
        minimum TI buffer, 2,245,632 bytes with the band pitch, which
        takes every legal TI block.
-     - model computes the minimum over every legal TI block; *planned*:
-       top-level test in a TI buffer of exactly the minimum and one
-       burst smaller
+     - model computes the minimum over every legal TI block; ``test-tdi``
+       ``min_buffer`` (the minimum taken, one burst smaller refused with
+       TABLE); *planned*: the same at the top level
    * - R-40
      - Tiles of 32 and 16 bytes (B = 8 and 4) made partial bursts. At B
        = 4 a FEC block's five tiles in a band are 80 contiguous bytes
@@ -455,8 +455,9 @@ covering test marked *planned* does not exist yet and is listed in
        bytes. Bands are written as consecutive aligned bursts with every
        strobe set, and a FEC block's tiles in a band are read as one
        range widened to 64-byte boundaries.
-     - *planned*: the LPDDR model's burst checks and LPDDR bytes a cell
-       at B = 16, 8 and 4
+     - ``test-tdi`` (the LPDDR model's burst checks on every burst, bytes a
+       cell equal to the model's at B = 16, 8 and 4 in ``t2_sizes``,
+       ``nc_cols1``, ``nc_cols5`` and ``min_buffer``)
    * - R-41
      - L_0 from a maximal register with a loaded seed is no permutation.
        With N_d = 11, 2,025 cells and seed 1, addresses 0 and 1,024
@@ -466,22 +467,24 @@ covering test marked *planned* does not exist yet and is listed in
      - The register starts from fixed states (R_0 and R_1 zero, R_2 =
        0...01) and has no seed.
      - model self-test that L_0 is a permutation for every N_d (``make
-       model-test``); *planned*: unit bench of the generator
+       model-test``) and ``make test-tdi-addr``
    * - R-42
      - A loaded P(r) register cannot take the standard's form, a
        bit-reversed counter from 0 with skips.
      - data corruption
      - P(r) is that fixed form, restarted with each TI block, with
        candidates of N_cells or more skipped.
-     - *planned*: every N_d at the top level with P candidates that must
-       be skipped
+     - ``make test-tdi-addr`` (shifts with skipped P candidates) and
+       ``test-tdi`` (every FEC block against the model); *planned*: every N_d
+       at the top level
    * - R-43
      - Bursts of one tile contradicted the aligned four-beat bursts at B
        = 4 and 8.
      - minor
      - Every access is an INCR burst of four beats, 64-byte aligned,
        with every strobe set.
-     - *planned*: the LPDDR model's burst checks
+     - ``test-tdi`` (the LPDDR model's burst checks) and the unit's bound
+       checker
    * - R-44
      - A copy read can hold the shared read data channel while the LPDDR
        write side stalls, and a memory frame then stalls inside the
@@ -496,24 +499,27 @@ covering test marked *planned* does not exist yet and is listed in
      - data corruption
      - The beats still due on a port after an error are drained and
        discarded before the next copy or fill.
-     - *planned*: errors on both ports with beats still due, followed by
-       a good TI block checked against the model
+     - ``test-tdi`` ``ddr_read_error``, ``ddr_write_error`` and ``copy_error``,
+       each followed by good TI blocks checked against the model; *planned*:
+       the same at the top level
    * - R-46
      - Whether P advances on an error frame was not said. After a
        DDR_READ failure the next FEC block would take the wrong shift.
      - data corruption
      - The counter advances for every FEC block that leaves by any path,
        never for a withdrawn one.
-     - *planned*: an LPDDR read error on one FEC block inside a TI
-       block, the rest checked against the model
+     - ``test-tdi`` ``ddr_read_error`` (the FEC blocks after the failed one
+       checked against the model) and the bounded control proof (``make
+       formal``)
    * - R-47
      - The lane cannot take a cell every cycle while the satellite lane
        or the chunk queue holds it, and the read-out had no way to wait.
      - data corruption
      - The read-out holds with a skid buffer, and the rate targets are
        stated with the satellite lane idle.
-     - *planned*: mixed satellite and time-interleaved streams at the
-       top level
+     - ``test-tdi-addr`` (random ready on the read-out) and ``test-tdi``
+       (random lane ready); *planned*: mixed satellite and time-interleaved
+       streams at the top level
    * - R-48
      - One FEC buffer loses round-robin turns while it fills. Seven TI
        streams and one memory stream with a backlog gave the TI streams
@@ -522,16 +528,17 @@ covering test marked *planned* does not exist yet and is listed in
      - Two FEC buffers: one fills while the other is offered or read
        out, and both may hold consecutive FEC blocks of one stream. The
        target is at least 0.8 cell a cycle over 40 FEC blocks.
-     - *planned*: TI rate test with TI blocks waiting, alone and beside
-       a memory stream with a backlog
+     - ``test-tdi`` ``lone_rate_normal`` and ``lone_rate_short`` (a lone
+       stream); *planned*: TI streams beside a memory stream with a backlog at
+       the top level
    * - R-49
      - The number of error frames of a refused TI block was ambiguous,
        for example at N_c = 2,050.
      - minor
      - Every refusal at the take gives N_FEC error frames for N_FEC from
        1 to 1,023 and one otherwise.
-     - *planned*: every refusal at the take at the top level, indices
-       checked
+     - ``test-tdi`` ``refusals`` (every refusal with its error-frame count);
+       *planned*: the same at the top level, indices checked
    * - R-50
      - A taken TI block's hold on its banks did not show in the in-
        flight counts, so software read 0 and still had its shadow write
@@ -539,8 +546,8 @@ covering test marked *planned* does not exist yet and is listed in
      - minor
      - The TI block counts in its banks' in-flight counts from the take
        until its last FEC block leaves.
-     - *planned*: shadow writes to a queued TI block's banks, counts
-       read back
+     - ``test-tdi`` (take and release events of every TI block); *planned*:
+       shadow writes to a queued TI block's banks, counts read back
    * - R-51
      - When a TI ring entry is released was not given.
      - minor
@@ -551,8 +558,8 @@ covering test marked *planned* does not exist yet and is listed in
        buffer 32 bytes off alignment.
      - minor
      - The region's base and size are in 128-byte units.
-     - *planned*: the LPDDR model's alignment check on regions of
-       several sizes, the smallest included
+     - ``test-tdi`` (the LPDDR model's alignment check, TI buffers of both
+       entries); *planned*: regions of several sizes at the top level
    * - R-53
      - P(r) found at the start of a fill, from a counter that advances
        only when a FEC block leaves, is stale with two buffers. At
@@ -562,8 +569,8 @@ covering test marked *planned* does not exist yet and is listed in
      - data corruption
      - P(r) is found at admission, stepping at most twice from the
        stream's counter.
-     - *planned*: lone TI stream and TI beside a memory stream with a
-       backlog against the model, and the two-stream proof
+     - ``test-tdi`` ``lone_rate_normal`` and ``mixed`` against the model, and
+       the bounded control proof at two streams (``make formal``)
    * - R-54
      - Copy reads reserved in a buffer of two bands shrink with the
        band. COLS = 1 and N_FEC = 1 at normal 256-QAM give 16-cell
@@ -572,8 +579,8 @@ covering test marked *planned* does not exist yet and is listed in
      - requirement missed
      - The corner-turn buffer is a ring of whole bands over 16,384
        cells, and a reservation takes room anywhere in it.
-     - *planned*: a stream of TI blocks of one FEC block with COLS = 1
-       at full rate, its rate measured
+     - ``test-tdi`` ``cols1_stream`` (0.999 cell a cycle); *planned*: the same
+       at the top level
    * - R-55
      - A withdrawal drops the other buffer's fill while its reads are
        outstanding. With 80 beats still due on the in-order read ID, the
@@ -581,5 +588,4 @@ covering test marked *planned* does not exist yet and is listed in
      - data corruption
      - The beats still due for a dropped fill are counted and discarded
        before any beat of the next fill is written.
-     - *planned*: a withdrawal while the other buffer still fills the
-       same stream's next FEC block
+     - ``test-tdi`` ``withdraw_fills`` and ``withdraw_holds``
