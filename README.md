@@ -62,7 +62,7 @@ builds, with the results that follow.
 
 It does not contain the rest of the requirements' later work: a hardware
 time and cell deinterleaver over an
-LPDDR interface, a second 360-lane core with per-stream completion
+LPDDR interface (built and tested as a unit, not yet connected), a second 360-lane core with per-stream completion
 reordering, baseband descrambling and mode adaptation to transport-stream
 and GSE output, and iterative demapping with decoder feedback. Column-row
 deinterleaving with parity reordering is served for the DVB-S2 shapes only.
@@ -272,6 +272,23 @@ take any value (see the known issues).
 | bit deinterleaver | 251,762 | 89 | 54,560 | 47.1% | +378 / 0 | +60 / 0 | +1,159 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 | whole small build | 1,252,839 | 992 | 455,513 | 36.9% | +255 / 0 | +48 / 0 | +730 / 0 | +14 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
+
+### Time and cell deinterleaver, as a unit
+
+The time and cell deinterleaver (`rtl/tdi`, specified in `doc/tdi.rst`) is
+built and tested on its own, with an LPDDR model behind its AXI4 master
+port, and is not yet connected to either build (see the known issues). Its
+unit bench runs 21 tests at eight and at two streams against the model's
+transmitter and deinterleaver.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| cells a cycle to the lane, one stream alone with TI blocks waiting, pool room and the lane ready, over 40 FEC blocks | at least 0.8, and one a cycle inside each FEC block | 0.999 (normal, 8,100 cells) and 0.994 (short, 2,025 cells), one a cycle inside every FEC block | `make test-tdi` |
+| cells a cycle, TI blocks of one FEC block with COLS = 1 | the system port's rate | 0.999 over 8 TI blocks | `make test-tdi` |
+| LPDDR bytes written and read a cell at B = 16, 8 and 4, every burst whole and aligned | the model's | equal to the model's, for example 4.03 and 4.03 (B = 16), 4.04 and 4.84 (B = 8), 4.03 and 6.45 (B = 4, the minimum TI buffer of 2,245,632 bytes) | `make test-tdi` |
+| worst setup slack at 2,222 ps, synthesis estimate, slow corner | 0 ps or more | +99 ps (79,352 cells, 19,505 flops, 256 macros, 130,071 um^2 of which 117,414 in macros) | `make synth-tdi` |
+| the same with ideal clocks | 0 ps or more | -163 ps (see the known issues) | `make synth-tdi` |
+| layout: cells, utilization, setup and hold WNS at WC and BC, unrouted nets, DRC, equivalence | every criterion of the layout runs | 133,428 cells, 46.0%, WC +539 / +67, BC +1,089 / +17, 0, 0, equal, x as any value | `make pnr-tdi` |
 
 ### Iterations the core leaves
 
