@@ -310,7 +310,7 @@ These do not fail a test today.
   that of fakeregfile_64x64 has the one-port fakeram pins.
 - Time and cell deinterleaver, as a unit:
 
-  - Its memories take 256 macros (``make synth-tdi``). The two FEC buffers
+  - Its memories take 256 macros (``make pnr-tdi``). The two FEC buffers
     are 128 macros of 256 x 64 bits, and the corner-turn ring 128 register
     files of 64 x 64 bits in front of transposers of about 6,100 flops. The
     wrapper picks these shapes, and a design on the 256 x 256 macros was not
@@ -335,9 +335,9 @@ These do not fail a test today.
 Missed targets
 --------------
 
-- Clock of the time and cell deinterleaver: ``make synth-tdi`` meets 2,222 ps
-  at the estimate (+99 ps), and its layout meets it at both corners (``make
-  pnr-tdi``), but with ideal clocks and no repair it misses by 163 ps, from
+- Clock of the time and cell deinterleaver: its synthesis meets 2,222 ps at
+  the estimate (+99 ps, the synthesis step of ``make pnr-tdi``), and its
+  layout meets it at both corners, but with ideal clocks and no repair it misses by 163 ps, from
   the write side's job queue (its bypass register) into the next burst
   address. The queue's head was not registered apart.
 
