@@ -44,13 +44,36 @@ directly rather than computed from a received word, so that the final length
 ``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
 from a separate textbook Berlekamp-Massey over galois fields.
 
+Time deinterleaver bench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The time and cell deinterleaver is not yet in either build, so its unit bench
+(``make test-tdi``, ``dv/unit/tdi``) is its only test at its ports. The
+model's transmitter writes each case's TI blocks (``dv/tests/cases/tdi_unit.json``),
+the expected take answers and error-frame counts, the FEC blocks in decoding
+order and the LPDDR bytes of the layout. The bench plays the cell input
+(takes, reservations against the corner-turn room and copy beats with a
+random read latency and injected read errors), the memory lane (offers taken,
+returned, admitted or passed, random ready, pool room per stream that it can
+take away to force withdrawals) and the register block, with the LPDDR model
+behind the port. Its scoreboard checks every cell of every admitted FEC
+block in each stream's order, the error frames with their codes and counts,
+the bank take and release events, the counter events and the LPDDR bytes a
+TI block. The 21 tests run at eight and at two streams, and the rate tests
+assert one cell a cycle inside each FEC block and at least 0.8 cell a cycle
+over 40. ``make test-tdi-addr`` runs the address generator alone and inside
+the read-out on jobs of every N_d and DVB-T2 FEC block size against the
+model.
+
 Lint
 ----
 
 ``make lint`` checks that every SystemVerilog file is as the formatter writes
 it, then runs Verilator (``--lint-only -Wall``) and slang on each build with
 the bound checkers of ``rtl/sim_checkers.f``, so the checkers are read bound
-to the design as in simulation. A warning from either tool fails the target
+to the design as in simulation. The time deinterleaver, in neither build yet,
+is linted alone at eight and two streams with its checkers bound
+(``make lint-tdi``). A warning from either tool fails the target
 (slang runs with ``-Werror``). Every waiver carries its reason, in
 ``rtl/lint/waivers.vlt`` or beside the lines it covers. In the checkers the
 waivers cover struct fields that a checker does not check, the ports of a RAM
