@@ -116,7 +116,14 @@ sim-decoder-issue: $(DECODER_OUT)/issue/count.txt
 	$(call sim_run,decoder-issue-small,tb_decoder,mgz_ldpc,-GLANES=90 +seed=$(SIM_SEED) +vectors=$(DECODER_OUT)/issue $(DECODER_ISSUE) $(DECODER_SRC))
 	$(call sim_total,sim-decoder-issue,decoder-issue-large decoder-issue-small)
 
-.PHONY: sim-tdi-addr
+.PHONY: sim-tdi sim-tdi-addr
+
+# the model's vectors are a prerequisite, so a run without them fails before
+# it starts
+sim-tdi: $(TDI_VECTORS)
+	$(call sim_run,tdi-large,tb_tdi,mgz_tdi,--timescale 1ps/1ps +incdir+$(TDI_DIR) $(TDI_PARAMS_large) +seed=$(SIM_SEED) +vectors=$(TDI_BUILD)/vectors $(TDI_RTL) $(TDI_TB))
+	$(call sim_run,tdi-small,tb_tdi,mgz_tdi,--timescale 1ps/1ps +incdir+$(TDI_DIR) $(TDI_PARAMS_small) +seed=$(SIM_SEED) +vectors=$(TDI_BUILD)/vectors $(TDI_RTL) $(TDI_TB))
+	$(call sim_total,sim-tdi,tdi-large tdi-small)
 
 sim-tdi-addr: $(TDI_ADDR_BUILD)/vectors.txt
 	$(call sim_run,tdi-addr,tb_tdi_addr,mgz_tdi_addr,+vectors=$(TDI_ADDR_BUILD)/vectors.txt +seed=$(SIM_SEED) $(TDI_ADDR_SRC_addr) $(TDI_ADDR_TB_addr))
