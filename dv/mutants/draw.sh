@@ -29,7 +29,7 @@ only_units=("$@")
 declare -A unit_test=(
   [regs]=sim-regs [cellin]=sim-cellin [demap]=sim-inpath [bitdi]=sim-inpath
   [pool]=sim-poolout [out]=sim-poolout [seq]=sim-decoder [ldpc]=sim-decoder
-  [bch]=sim-bch [common]=sim-inpath
+  [bch]=sim-bch [common]=sim-inpath [tdi]=sim-tdi
 )
 
 control_re='valid|ready|state|count|cnt|_en|enable|last|full|empty|busy|idle|grant|req|ptr|index|pending|stall|hazard|flush|pause|quota|free|kind|addr|_ok'

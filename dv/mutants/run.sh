@@ -20,7 +20,7 @@ run_one() {
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp -p --parents -t "$copy"
   # generated vectors keep their times, so the copy does not remake them
-  for vectors in decoder/vectors bch/vectors.txt bch/bm_vectors.txt inpath/ref; do
+  for vectors in decoder/vectors bch/vectors.txt bch/bm_vectors.txt inpath/ref tdi/vectors; do
     if [ -e "$build/$vectors" ]; then
       mkdir -p "$copy/build/$(dirname "$vectors")"
       cp -rp "$build/$vectors" "$copy/build/$vectors"
@@ -75,6 +75,13 @@ if awk -F'\t' -v units="$units" -v ids="$ids_only" '$1 ~ /^M/ && (units == "  " 
     END { exit !found }' "$table"; then
   make --no-print-directory test-vectors >"$work/vectors.log" 2>&1 ||
     echo "vector generation failed, see $work/vectors.log"
+fi
+# the deinterleaver's vectors take seconds, so its rows alone make just these
+if awk -F'\t' -v units="$units" -v ids="$ids_only" '$1 ~ /^M/ && (units == "  " || index(units, " " $2 " ")) &&
+    (ids == "  " || index(ids, " " $1 " ")) && $8 ~ /^sim-tdi$/ { found = 1 }
+    END { exit !found }' "$table"; then
+  make --no-print-directory tdi-vectors >"$work/tdi-vectors.log" 2>&1 ||
+    echo "vector generation failed, see $work/tdi-vectors.log"
 fi
 
 ids=()
