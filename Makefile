@@ -76,7 +76,7 @@ mutants:
 	BUILD=$(BUILD) MUTANTS_PROVED="$(MUTANTS_EQUIVALENT)" MUTANT_IDS="$(MUTANT_IDS)" dv/mutants/run.sh $(MUTANT_UNITS)
 
 # surviving mutants proved equivalent to the design by a SymbiYosys miter
-MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47 M48 M52 M58 M61
+MUTANTS_EQUIVALENT := M07 M19 M21 M26 M47 M48 M52 M58 M61 M76
 
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh $(MUTANTS_EQUIVALENT)

@@ -60,6 +60,11 @@ for id in "$@"; do
       tasks=colrow
       sync_reset=1
       ;;
+    rtl/tdi/mgz_tdi_fill.sv)
+      module=mgz_tdi_fill
+      proof=fill
+      tasks=fill
+      ;;
     *)
       echo "FAIL $id: no miter for ${file:-a row not in the table}"
       failed=$((failed + 1))
