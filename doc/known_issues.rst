@@ -15,7 +15,7 @@ Surviving mutants
 -----------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` below are equivalent
-to the design, so no test can catch them. ``make mutants-equiv`` proves nine
+to the design, so no test can catch them. ``make mutants-equiv`` proves ten
 of them, and ``make mutants`` does not run those rows. M30 is waived and
 survives ``make mutants``.
 
@@ -71,6 +71,13 @@ survives ``make mutants``.
 - ``mutant M61``: proved equivalent by ``make mutants-equiv`` for one cycle
   of the bit deinterleaver's own logic from any common state. The largest
   basis reach of 256-QAM (136) fits the mutant's 11 bits as well as 13.
+- ``mutant M76``: proved equivalent, unbounded, by ``make mutants-equiv``.
+  The mutant sets the fill's any-read flag at reset. The flag is read only at
+  the end of a record's issue, and the start of every issue clears it, so its
+  reset value is never observed. The miter compares every output of
+  ``mgz_tdi_fill`` in every cycle. It starts both copies from one state, so
+  the data registers that reset leaves alone are alike in both, as they are
+  in one design.
 - ``mutant M30``: waived as equivalent. ``scaled > MAG_MAX`` and
   ``scaled >= MAG_MAX`` both give ``MAG_MAX`` when ``scaled`` equals it.
 
@@ -90,7 +97,7 @@ the mutated line leaves alone. Property-directed reachability on the
 satellite lane took 228 seconds for M07 and over 10 minutes for M19 on a
 loaded machine, so those miters carry helper invariants and are proved by
 k-induction as well.
-Each mutated line of M07, M19, M21, M26, M47, M48, M52, M58 and M61 is
+Each mutated line of M07, M19, M21, M26, M47, M48, M52, M58, M61 and M76 is
 redundant logic, and none is removed to make its row disappear.
 
 Weaknesses

@@ -1020,6 +1020,67 @@ more than 20 beats), and the cell input's checker fails M69
 pushed into the full output queue, which the FIFO's checker and the
 compared beats and chunks caught.
 
+The rows M71 to M78 were drawn from the time deinterleaver's design files,
+all of them new since the commit before its package, with its checkers and
+package left out:
+
+.. code-block:: sh
+
+   dv/mutants/draw.sh --since 9a31523 \
+     --files 'rtl/tdi/mgz_tdi.sv rtl/tdi/mgz_tdi_addr.sv rtl/tdi/mgz_tdi_blocks.sv
+              rtl/tdi/mgz_tdi_fecbuf.sv rtl/tdi/mgz_tdi_fill.sv rtl/tdi/mgz_tdi_readout.sv
+              rtl/tdi/mgz_tdi_take.sv rtl/tdi/mgz_tdi_turn.sv rtl/tdi/mgz_tdi_write.sv' \
+     8 megrez-tdi tdi
+
+Four of the eight rows are control lines. The table was committed before any
+of them ran. They are tested by ``make sim-tdi``, the unit bench in the
+simulator, large build first. That target took 33 s of wall time and 47 s of
+CPU time for both builds, where ``make test-tdi`` takes about 8 minutes of
+CPU time, most of it in Verilator's compile, so the rows name the simulator's
+target. The model's vectors of the bench take 7 s to write, are made once
+before the copies and are copied into each.
+
+``make mutants MUTANT_IDS="M71 M72 M73 M74 M75 M76 M77 M78" MUTANT_JOBS=2``
+killed seven rows and left M76, in 4.1 minutes of wall time and 7.0 minutes
+of CPU time. M76 sets the fill's any-read flag at reset. The flag is read
+only at the end of a record's issue, and the start of every issue clears it,
+so no test can see the reset value. ``dv/mutants/equiv.sh M76`` proved it
+equivalent by k-induction in 19 s. Its miter holds two copies of
+``mgz_tdi_fill``, compares every output in every cycle and asserts that the
+copies differ only in that flag and only while no record is being issued.
+Both copies start from one state, so the registers that reset leaves alone
+are alike in both. The same miter fails on M72, which is not equivalent.
+With M76 among the proved rows, the same command killed all seven rows that
+it runs, in 3.9 minutes of wall time and 7.1 minutes of CPU time at a load
+average of about 5. M74 and M78 took most of it (103 s and 159 s of wall
+time), because the bench runs every test of the large build after the first
+one fails, and under M78 its tests ran up to 14 times the cycles they take
+without it (151 s for the large build alone, rerun by hand).
+
+======  =============================  =======  ===========================
+mutant  fault                          class    verdict
+======  =============================  =======  ===========================
+M71     a failed copy marks every      control  killed, ``copy_error``
+        slot but its own as failed              (offers with ``CELL_READ``)
+M72     beats outside the kept range   control  killed, ``nfec_edges``
+        written as well
+M73     a copy job's last beat one     control  killed, ``single`` (a short
+        past the band                           write, ``CELL_READ`` offer)
+M74     the last FEC block of a TI     control  killed, ``single``
+        block marked at every block
+        but the last
+M75     block event raised by reset    data     killed, ``single`` (checker
+                                                ``ports_idle_in_reset``, two
+                                                block events)
+M76     fill's any-read flag set by    data     proved equivalent
+        reset
+M77     LPDDR write beat counter       data     killed, ``single``
+        counts down
+M78     read-out's held-cell count     data     killed, ``single``
+        moves only when the issue and
+        the pop agree
+======  =============================  =======  ===========================
+
 ==================  ====  ======  =================  ======  =================
 unit                rows  killed  proved equivalent  waived  test
 ==================  ====  ======  =================  ======  =================
@@ -1031,6 +1092,7 @@ pool                7     7       none               none    ``sim-poolout``
 BCH decoder         4     2       M21, M26           none    ``sim-bch``
 bit deinterleaver   7     4       M47, M48, M61      none    ``sim-inpath``
 common FIFO         1     1       none               none    ``sim-inpath``
+time deinterleaver  8     7       M76                none    ``sim-tdi``
 ==================  ====  ======  =================  ======  =================
 
 The rows of rotated constellations and the run that first failed in each
@@ -1182,6 +1244,8 @@ M61     bit deinterleaver       planner, natural    one cycle    one for both
                                 path, column-row    from shared
                                 and parity units,   state
                                 output queue
+M76     time deinterleaver      none                k-induction  one for both
+        fill
 ======  ======================  ==================  ===========  ==============
 
 Every proof has a limit of 300 seconds in its ``.sby`` file, and a proof that
@@ -1193,6 +1257,8 @@ M48 added, the whole run took 123 seconds at a load average of about 20, the
 slowest proofs being M26 in the large build (30 seconds) and M48 (25 seconds).
 With M52, M58 and M61 added, it took 124 seconds at a load average of about
 14, the slowest proof being M26 in the large build (26 seconds).
+With M76 added, it took 69 seconds (68 of them CPU time) at a load average
+of about 4, M76 taking 12 seconds and M26 in the large build 11.
 
 Cover points
 ------------

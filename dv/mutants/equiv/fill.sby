@@ -4,7 +4,7 @@ fill
 [options]
 mode prove
 depth 2
-timeout 600
+timeout 300
 
 [engines]
 smtbmc yices
