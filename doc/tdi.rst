@@ -77,7 +77,8 @@ Take
 
 The cell input presents a TI descriptor (``mgz_tdi_take_t``) for one cycle
 on ``cellin_tdi_take_valid`` only when ``tdi_cellin_ti_free`` is set for the
-stream, and never while an earlier take is unanswered. The unit answers with
+stream, and never while an earlier take is unanswered or in the cycle of its
+answer. Every entry is free after reset. The unit answers with
 ``tdi_cellin_take_done`` for one cycle at most 64 cycles later. With
 ``tdi_cellin_take_copy`` set the cell input then copies the cells. Otherwise
 the TI block is refused and no LPDDR access is made for it. The checks, in
@@ -121,8 +122,9 @@ the TI block's last cell without an error beat also fails it with CELL_READ.
 The write side takes up to four cells a cycle into a corner-turn ring of
 16,384 cells, in whole bands, and writes each complete band to LPDDR in tile
 order. The last band of a TI block is complete after its last row. A TI block
-becomes readable once every write response of its bursts has returned OKAY. A
-write error fails it with DDR_WRITE. After a copy or write error the write side
+becomes readable once every write response of its bursts has returned OKAY. Any
+other response fails it with DDR_WRITE, and any read response other than OKAY
+fails its FEC block with DDR_READ. After a copy or write error the write side
 issues no further burst of that TI block and takes and discards its remaining
 copy beats. Write responses return in order and each counts for the TI block
 whose burst it answers. A first burst of a later TI block that has not gone
@@ -164,6 +166,11 @@ TDI_ADMIT    admitted; the cells follow (only for an offer with no error)
 TDI_LEAVE    passed as an error frame or dropped; no cells
 TDI_RETURN   not admitted yet; the offer stays and may be taken again
 ===========  =================================================================
+
+The read-out runs one FEC block at a time, so ADMIT may come no earlier than
+the cycle in which the last cell of the FEC block admitted before it is
+taken. The cell input can lock the next offer earlier, and the header and
+table beats that follow the last cell at the lane cover the read-out's start.
 
 An offer that is not locked is withdrawn when its stream has no pool room and
 another stream's FEC block could go instead (the other buffer is full with a

@@ -112,11 +112,19 @@ module mgz_tdi_addr
       odd_bit_q      <= value_t'(1 << (job_q.n_d - 1'b1));
       wrap_q         <= WRAP_W'(job_q.shift) - WRAP_W'(job_q.n_cells);
       gap_q          <= job_q.stride - TDI_ROWS_W'(job_q.n_r);
-      remaining_q    <= job_q.n_cells;
       for (int column = 1; column < TDI_COLS_MAX; column++) begin
         column_used_q[column] <= TDI_COLS_W'(column) < job_q.cols;
         boundary_q[column]    <= value_t'(job_q.n_r * value_t'(column));
       end
+    end
+  end
+
+  // cells still to address
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q <= '0;
+    end else if (setup_s0_q) begin
+      remaining_q <= job_q.n_cells;
     end else if (run_q && advance) begin
       remaining_q <= remaining_q - 1'b1;
     end

@@ -489,6 +489,18 @@ module mgz_tdi_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     blocks_readout_start |-> (32'(cells_count_q) < QUEUED) || cell_end);
 
+  // the read-out runs one FEC block at a time, so the lane admits the next
+  // one no earlier than the cycle in which the last cell before it is taken
+  admit_after_last_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cellin_tdi_offer_done && (cellin_tdi_offer_outcome == TDI_ADMIT)
+        |-> ((cells_count_q == '0) && !blocks_readout_start)
+        || ((32'(cells_count_q) == 1) && cell_end));
+
+  readout_start_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    blocks_readout_start |-> (cells_count_q == '0));
+
   // control: entries, buffers, order and shifts
   mgz_tdi_order_chk #(
       .STREAMS(STREAMS)

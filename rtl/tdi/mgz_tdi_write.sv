@@ -158,8 +158,10 @@ module mgz_tdi_write
   logic copy_failed;
   logic job_done;
 
-  assign copy_failed = copy_failed_q[aw_slot_q] ||
-      (turn_write_fail_valid && turn_write_fail_slot == aw_slot_q);
+  // A copy error counts from the cycle after it is reported, which keeps the
+  // corner turn's queue out of the burst path. The failing beat's band reaches
+  // the write side later still, so no burst of it can go out meanwhile.
+  assign copy_failed = copy_failed_q[aw_slot_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,7 +194,7 @@ module mgz_tdi_write
 
   assign m_ddr_bready   = bready_q;
   assign response_pop   = m_ddr_bvalid && bready_q;
-  assign response_error = m_ddr_bresp[1];
+  assign response_error = (m_ddr_bresp != 2'b00);
 
   // verilator lint_off PINCONNECTEMPTY
   mgz_fifo #(
