@@ -257,5 +257,6 @@ file                     job
 ``mgz_tdi_fecbuf.sv``    the two FEC buffers
 ``mgz_tdi_readout.sv``   read-out pipeline and skid buffer
 ``mgz_tdi_addr.sv``      L_0 generator, shift and column search
-``mgz_tdi_chk.sv``       bound assertions
+``mgz_tdi_chk.sv``       bound assertions at the unit's ports and internal wires
+``mgz_tdi_order_chk.sv`` assertions on the control's ports, also used by the proof
 =======================  ==========================================================
