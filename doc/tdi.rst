@@ -84,16 +84,16 @@ answer. Every entry is free after reset. The unit answers with
 the TI block is refused and no LPDDR access is made for it. The checks, in
 this order:
 
-===========================================================  ================
-condition                                                    error
-===========================================================  ================
-code slot not valid                                          CODE_INVALID
-BITS not one of 2, 3, 4, 5, 6, 8, 9, 10, 12                  TABLE
-cell count not N_FEC x N_cells                               CELL_COUNT
-N_FEC 0 or above 1,023, COLS 0 or above 8, N_cells not a    TABLE
-multiple of COLS, N_c above 2,048, no generator loaded for N_d, padded
+=================================================================  ============
+condition                                                          error
+=================================================================  ============
+code slot not valid                                                CODE_INVALID
+BITS not one of 2, 3, 4, 5, 6, 8, 9, 10, 12                        TABLE
+cell count not N_FEC x N_cells                                     CELL_COUNT
+N_FEC 0 or above 1,023, COLS 0 or above 8, N_cells not a multiple  TABLE
+of COLS, N_c above 2,048, no generator loaded for N_d, padded
 size above half the region
-===========================================================  ================
+=================================================================  ============
 
 A refused TI block gives N_FEC error frames when N_FEC is 1 to 1,023 and one
 otherwise. Every TI block taken, refused or not, holds one of the stream's two
@@ -244,19 +244,19 @@ twice.
 Files
 -----
 
-=======================  ==========================================================
-file                     job
-=======================  ==========================================================
-``mgz_tdi.sv``           unit top, wiring only
-``mgz_tdi_take.sv``      take checks, shape and region, the TI block record
-``mgz_tdi_blocks.sv``    TI buffer entries, fill choice, offers, outcomes,
-                         withdrawal, P counters, bank and counter events
-``mgz_tdi_turn.sv``      corner-turn ring, room and reservations
-``mgz_tdi_write.sv``     band bursts, write responses, error drain
-``mgz_tdi_fill.sv``      read bursts, beat selection, error and drop drain
-``mgz_tdi_fecbuf.sv``    the two FEC buffers
-``mgz_tdi_readout.sv``   read-out pipeline and skid buffer
-``mgz_tdi_addr.sv``      L_0 generator, shift and column search
-``mgz_tdi_chk.sv``       bound assertions at the unit's ports and internal wires
-``mgz_tdi_order_chk.sv`` assertions on the control's ports, also used by the proof
-=======================  ==========================================================
+========================  ==========================================================
+file                      job
+========================  ==========================================================
+``mgz_tdi.sv``            unit top, wiring only
+``mgz_tdi_take.sv``       take checks, shape and region, the TI block record
+``mgz_tdi_blocks.sv``     TI buffer entries, fill choice, offers, outcomes,
+                          withdrawal, P counters, bank and counter events
+``mgz_tdi_turn.sv``       corner-turn ring, room and reservations
+``mgz_tdi_write.sv``      band bursts, write responses, error drain
+``mgz_tdi_fill.sv``       read bursts, beat selection, error and drop drain
+``mgz_tdi_fecbuf.sv``     the two FEC buffers
+``mgz_tdi_readout.sv``    read-out pipeline and skid buffer
+``mgz_tdi_addr.sv``       L_0 generator, shift and column search
+``mgz_tdi_chk.sv``        bound assertions at the unit's ports and internal wires
+``mgz_tdi_order_chk.sv``  assertions on the control's ports, also used by the proof
+========================  ==========================================================
