@@ -64,12 +64,14 @@ module mgz_tdi_write
   localparam int unsigned BURST_SHIFT = $clog2(TDI_BURST_BYTES);
   localparam int unsigned SENDS_W = $clog2(BEATS_DEPTH / TDI_BURST_BEATS + 2);
 
-  // what the burst side keeps of a job, with its last band and last burst
-  // of a band
+  // what the burst side keeps of a job, with its second burst's address, its
+  // last band and last burst of a band; the second address is added at the
+  // push, so that no adder follows the queue's head
   typedef struct packed {
     logic [STREAM_W-1:0]         stream;
     logic                        entry;
     logic [TDI_BURST_ADDR_W-1:0] base;
+    logic [TDI_BURST_ADDR_W-1:0] base_next;
     logic [TDI_BANDS_W-1:0]      band_last;
     logic [TDI_PITCH_W-1:0]      burst_last;
   } burst_job_t;
@@ -99,6 +101,7 @@ module mgz_tdi_write
           stream: take_write_job.stream,
           entry: take_write_job.entry,
           base: take_write_job.shape.base,
+          base_next: take_write_job.shape.base + 1'b1,
           band_last: take_write_job.shape.bands - 1'b1,
           burst_last: take_write_job.shape.pitch - 1'b1
       };
@@ -312,7 +315,7 @@ module mgz_tdi_write
         aw_err_q   <= copy_failed ? ERR_CELL_READ : ERR_DDR_WRITE;
       end else if (burst_raise) begin
         aw_first_q <= 1'b0;
-        aw_next_q  <= burst_addr + 1'b1;
+        aw_next_q  <= aw_first_q ? job.base_next : aw_next_q + 1'b1;
         if (aw_burst_q == job.burst_last) begin
           aw_burst_q <= '0;
           aw_band_q  <= aw_band_q + 1'b1;
