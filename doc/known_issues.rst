@@ -343,10 +343,13 @@ Missed targets
 --------------
 
 - Clock of the time and cell deinterleaver: its synthesis meets 2,222 ps at
-  the estimate (+99 ps, the synthesis step of ``make pnr-tdi``), and its
-  layout meets it at both corners, but with ideal clocks and no repair it misses by 163 ps, from
-  the write side's job queue (its bypass register) into the next burst
-  address. The queue's head was not registered apart.
+  the estimate (+117 ps, the synthesis step of ``make pnr-tdi``), and its
+  layout meets it at both corners, but with ideal clocks and no repair it
+  misses by 232 ps, in the corner turn from its drain state
+  (``drain_busy_q``) into the next read's lane offsets. Earlier runs on the
+  way missed by 83 to 246 ps on other paths (the write side's job queue into
+  its burst address, the take's TI buffer base), each of which was then
+  registered apart.
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
   design and holds 52,292 flops (``make synth-bitdi``), against a target of

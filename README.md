@@ -286,9 +286,9 @@ transmitter and deinterleaver.
 | cells a cycle to the lane, one stream alone with TI blocks waiting, pool room and the lane ready, over 40 FEC blocks | at least 0.8, and one a cycle inside each FEC block | 0.999 (normal, 8,100 cells) and 0.994 (short, 2,025 cells), one a cycle inside every FEC block | `make test-tdi` |
 | cells a cycle, TI blocks of one FEC block with COLS = 1 | the system port's rate | 0.999 over 8 TI blocks | `make test-tdi` |
 | LPDDR bytes written and read a cell at B = 16, 8 and 4, every burst whole and aligned | the model's | equal to the model's, for example 4.03 and 4.03 (B = 16), 4.04 and 4.84 (B = 8), 4.03 and 6.45 (B = 4, the minimum TI buffer of 2,245,632 bytes) | `make test-tdi` |
-| worst setup slack at 2,222 ps, synthesis estimate, slow corner | 0 ps or more | +99 ps (79,352 cells, 19,505 flops, 256 macros, 130,071 um^2 of which 117,414 in macros) | `make pnr-tdi` (its synthesis step, the script of `make synth-tdi`) |
-| the same with ideal clocks | 0 ps or more | -163 ps (see the known issues) | `make pnr-tdi` (its synthesis step) |
-| layout: cells, utilization, setup and hold WNS at WC and BC, unrouted nets, DRC, equivalence | every criterion of the layout runs | 133,428 cells, 46.0%, WC +539 / +67, BC +1,089 / +17, 0, 0, equal, x as any value | `make pnr-tdi` |
+| worst setup slack at 2,222 ps, synthesis estimate, slow corner | 0 ps or more | +117 ps (82,402 cells, 20,101 flops, 256 macros, 130,387 um^2 of which 117,414 in macros) | `make pnr-tdi` (its synthesis step, the script of `make synth-tdi`) |
+| the same with ideal clocks | 0 ps or more | -232 ps (see the known issues) | `make pnr-tdi` (its synthesis step) |
+| layout: cells, utilization, setup and hold WNS at WC and BC, unrouted nets, DRC, equivalence | every criterion of the layout runs | 137,743 cells, 46.0%, WC +528 / +71, BC +1,051 / +14, 0, 0, equal, x as any value | `make pnr-tdi` |
 
 ### Iterations the core leaves
 
