@@ -343,3 +343,52 @@ initial begin
   $display("%0d passed, %0d failed", passed, failed);
   $finish;
 end
+
+// cover points of the unit's test plan
+covergroup tdi_tile_cg with function sample (logic [TDI_TILE_W-1:0] tile);
+  cp_tdi_tile: coverpoint tile {bins b16 = {16}; bins b8 = {8}; bins b4 = {4};}
+endgroup
+
+covergroup tdi_refusal_cg with function sample (logic [3:0] code);
+  cp_tdi_refusal: coverpoint code {
+    bins code_invalid = {ERR_CODE_INVALID};
+    bins table_check = {ERR_TABLE};
+    bins cell_count = {ERR_CELL_COUNT};
+  }
+endgroup
+
+covergroup tdi_error_cg with function sample (logic [3:0] code);
+  cp_tdi_error: coverpoint code {
+    bins code_invalid = {ERR_CODE_INVALID};
+    bins table_check = {ERR_TABLE};
+    bins cell_count = {ERR_CELL_COUNT};
+    bins cell_read = {ERR_CELL_READ};
+    bins ddr_write = {ERR_DDR_WRITE};
+    bins ddr_read = {ERR_DDR_READ};
+  }
+endgroup
+
+tdi_tile_cg tdi_tile_cover = new();
+tdi_refusal_cg tdi_refusal_cover = new();
+tdi_error_cg tdi_error_cover = new();
+
+// a TI block's record as the take leaves it, and the error events
+always @(posedge clk) begin
+  if (rst_n && dut.take_blocks_valid) begin
+    if (dut.take_blocks_block.err == ERR_NONE) tdi_tile_cover.sample(dut.take_blocks_block.shape.tile);
+    else tdi_refusal_cover.sample(4'(dut.take_blocks_block.err));
+  end
+  if (rst_n && tdi_regs_evt.err_valid) tdi_error_cover.sample(4'(tdi_regs_evt.err));
+end
+
+// the other FEC buffer still filling or already full at a withdrawal
+c_tdi_withdraw_filling :
+cover property (@(posedge clk) rst_n && dut.u_mgz_tdi_chk.u_order.withdrawn &&
+                (dut.u_mgz_tdi_chk.u_order.open_q != '0));
+c_tdi_withdraw_full :
+cover property (@(posedge clk) rst_n && dut.u_mgz_tdi_chk.u_order.withdrawn &&
+                (dut.u_mgz_tdi_chk.u_order.full_q == '1));
+
+// an address held back because the read-out's skid buffer is full
+c_tdi_skid_full :
+cover property (@(posedge clk) rst_n && dut.u_readout.addr_valid && !dut.u_readout.issue);
