@@ -293,16 +293,16 @@ knob                              effect
 A write that answers SLVERR leaves memory as it was. A read that answers
 SLVERR gives it on every beat, with the memory's data.
 
-======================================  ====================================================
+======================================  ==========================================================
 result                                  counted
-======================================  ====================================================
+======================================  ==========================================================
 ``bursts_written``, ``bytes_written``   at each write response, the bytes of its W beats
 ``bursts_read``, ``bytes_read``         at each read beat taken, a burst at its last beat
 ``row_hits``, ``row_misses``            at each burst's start
 ``violations``, ``rule_violations``     every violation, and by rule
 ``reads_outstanding``,                  bursts accepted and not yet answered, and ``idle()``
 ``writes_outstanding``                  when none are and no write beat waits
-======================================  ====================================================
+======================================  ==========================================================
 
 Every request and write beat taken is checked. A failure calls ``$error`` and
 counts once in ``violations`` and once under its rule. Strobe failures count
@@ -1233,6 +1233,36 @@ cover point              case
 ``c_free``               a subslot freed after its record was written
 ``c_free_regrant``       a subslot freed by the output unit and granted again
 =======================  ===========================================================
+
+Time deinterleaver cover points
+-------------------------------
+
+The time and cell deinterleaver's points are counted in its own bench
+(``make test-tdi``), since it is in neither build. The ``cp_tdi`` points are
+bins of covergroups in the bench, sampled on the TI block record that the
+take hands on and on the error events of ``tdi_regs_evt``. The ``c_tdi``
+points are cover properties of the bench on the unit's control and read-out,
+and the others are cover properties of the unit's order checker.
+
+================================  ==========================================================
+cover point                       case
+================================  ==========================================================
+``cp_tdi_tile``                   TI blocks taken with tiles of 16, 8 and 4 rows
+``cp_tdi_refusal``                each refusal cause at the take: CODE_INVALID,
+                                  TABLE and CELL_COUNT
+``cp_tdi_error``                  each error event: the three refusal causes,
+                                  CELL_READ, DDR_WRITE and DDR_READ
+``c_admit_skip``                  a P candidate of N_cells or more skipped at ADMIT
+``c_admit_second_block``          a later FEC block of a TI block admitted
+``c_tdi_withdraw_filling``        an offer withdrawn while the other FEC buffer fills
+``c_tdi_withdraw_full``           an offer withdrawn while the other FEC buffer is full
+``c_withdraw_with_next_filled``   a withdrawal while both FEC buffers hold its stream
+``c_leave_refused``               an error frame of a refused or failed TI block leaves
+``c_leave_read_error``            a FEC block whose fill failed with DDR_READ leaves
+``c_return``                      an offer returned by the lane (TDI_RETURN)
+``c_two_streams_held``            TI buffers held by the first and the last stream at once
+``c_tdi_skid_full``               an address held back because the skid buffer is full
+================================  ==========================================================
 
 Coverage
 --------

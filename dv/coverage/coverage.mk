@@ -4,7 +4,7 @@
 COV_DIR ?= $(abspath $(BUILD))/coverage
 COV_JOBS ?= 2
 COV_UNIT_SUITES ?= test-ram test-regs test-cellin test-inpath test-poolout test-decoder \
-	test-decoder-small test-decoder-hazard test-decoder-issue test-bch
+	test-decoder-small test-decoder-hazard test-decoder-issue test-bch test-tdi test-tdi-addr
 COV_TB = $(COV_DIR)/tb/verilator-small
 
 # the shortest set of top-level tests that reaches every cover point of the
@@ -30,9 +30,17 @@ cov_file = +verilator+coverage+file+$(1)
 # files whose own figures and unhit lines and branches the report lists
 COV_FILES ?= rtl/demap/mgz_demap.sv rtl/demap/mgz_demap_rotated.sv rtl/demap/mgz_demap_rotated_side.sv \
 	rtl/demap/mgz_demap_scale.sv rtl/common/mgz_fifo.sv rtl/cellin/mgz_cellin_lane_out.sv \
-	rtl/bitdi/mgz_bitdi.sv
+	rtl/bitdi/mgz_bitdi.sv $(COV_TDI_FILES)
 
-.PHONY: coverage coverage-units coverage-top coverage-report test-verilator
+# the time deinterleaver's design files, which only its own benches reach;
+# the package and the unit top, which is wiring only, hold no points
+COV_TDI_FILES := $(filter-out %_chk.sv %_pkg.sv rtl/tdi/mgz_tdi.sv,$(wildcard rtl/tdi/*.sv))
+
+# headings of the cover point tables in the test plan
+COV_TABLES := 'Cover points' 'Time deinterleaver cover points'
+
+.PHONY: coverage coverage-units coverage-top coverage-report test-verilator coverage-tdi \
+	coverage-tdi-report
 
 # COV_UNITS_FROM=FILE takes the unit benches' data and verdicts from a make
 # test that started after FILE was written, instead of running the benches
@@ -118,7 +126,7 @@ coverage-report:
 	@rm -rf $(COV_DIR)/annotated
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	@$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat \
-	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst \
+	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst --tables $(COV_TABLES) \
 	  --known doc/known_issues.rst --runs $(COV_DIR)/units $(COV_DIR)/top \
 	  $(if $(COV_FILES),--files $(COV_FILES)) --out $(COV_DIR)/report.txt
 
@@ -126,3 +134,33 @@ coverage-report:
 # the testbench building and running in Verilator
 test-verilator:
 	@$(MAKE) --no-print-directory coverage-top COV_TOP_TESTS=mem_qpsk
+
+# the time deinterleaver's figures and cover points from its own benches
+# alone, which is all that reaches it while it is in neither build
+COV_TDI_DIR = $(COV_DIR)/tdi
+COV_TDI_SUITES := test-tdi test-tdi-addr
+
+coverage-tdi:
+	@rm -rf $(COV_TDI_DIR)
+	@mkdir -p $(COV_TDI_DIR)
+	@touch $(COV_TDI_DIR)/start
+	@for suite in $(COV_TDI_SUITES); do \
+	  $(MAKE) --no-print-directory $$suite > $(COV_TDI_DIR)/$$suite.log 2>&1; \
+	  echo $$? > $(COV_TDI_DIR)/$$suite.status; \
+	  grep -E '^FAIL' $(COV_TDI_DIR)/$$suite.log; tail -n 1 $(COV_TDI_DIR)/$$suite.log; \
+	done
+	@$(MAKE) --no-print-directory coverage-tdi-report
+
+# the two benches of test-tdi-addr and the two builds of test-tdi each write
+# one data file; one missing or older than the runs fails the report
+coverage-tdi-report:
+	@find $(abspath $(TDI_BUILD)) $(abspath $(TDI_ADDR_BUILD)) -name '*.cov.dat' \
+	  -newer $(COV_TDI_DIR)/start -print | sort > $(COV_TDI_DIR)/data.txt
+	@[ $$(wc -l < $(COV_TDI_DIR)/data.txt) -eq 4 ] || \
+	  { echo "coverage-tdi: $$(wc -l < $(COV_TDI_DIR)/data.txt) data files newer than the runs, 4 expected"; exit 1; }
+	verilator_coverage --write $(COV_TDI_DIR)/merged.dat $$(cat $(COV_TDI_DIR)/data.txt)
+	@$(PYTHON) dv/coverage/report.py --data $(COV_TDI_DIR)/merged.dat \
+	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst \
+	  --tables 'Time deinterleaver cover points' --known doc/known_issues.rst \
+	  --runs $(addprefix $(COV_TDI_DIR)/,$(COV_TDI_SUITES)) --units tdi \
+	  --files $(COV_TDI_FILES) --out $(COV_TDI_DIR)/report.txt

@@ -67,12 +67,12 @@ def read_exclusions(path):
     return whole, ranges
 
 
-def plan_points(path):
-    """Cover point names from the cover point table of the test plan."""
+def plan_points(path, title):
+    """Cover point names from the cover point table under the heading title."""
     names = []
     inside = False
     for text in Path(path).read_text().splitlines():
-        if text.strip() == 'Cover points':
+        if text.strip() == title:
             inside = True
         elif inside and re.match(r'^[A-Z][a-z]', text) and not text.startswith('The '):
             if names:
@@ -81,7 +81,7 @@ def plan_points(path):
         if inside and match:
             names.append(match.group(1))
     if not names:
-        raise SystemExit(f'coverage: no cover point table in {path}')
+        raise SystemExit(f'coverage: no cover point table "{title}" in {path}')
     return names
 
 
@@ -98,6 +98,10 @@ def main():
     parser.add_argument('--data', required=True)
     parser.add_argument('--exclusions', required=True)
     parser.add_argument('--plan', required=True)
+    parser.add_argument('--tables', nargs='+', default=['Cover points'],
+                        help='headings of the cover point tables in the plan')
+    parser.add_argument('--units', nargs='*', default=[],
+                        help='RTL folders whose figures are given and judged; all when none is named')
     parser.add_argument('--known', required=True)
     parser.add_argument('--runs', nargs='*', default=[])
     parser.add_argument('--out', required=True)
@@ -143,6 +147,11 @@ def main():
         units[unit][3] += 1
     if not units:
         raise SystemExit('coverage: no RTL points in the data')
+    for unit in args.units:
+        if unit not in units:
+            raise SystemExit(f'coverage: no points of unit {unit} in the data')
+    if args.units:
+        units = {unit: units[unit] for unit in args.units}
 
     report = []
     failures = []
@@ -196,7 +205,7 @@ def main():
 
     report.append('')
     report.append('cover points of the test plan:')
-    for name in plan_points(args.plan):
+    for name in [point for title in args.tables for point in plan_points(args.plan, title)]:
         matches = {key: count for key, count in user_count.items()
                    if key == name or key.startswith(name + '.')}
         if not matches:
