@@ -340,6 +340,11 @@ initial begin
   if (only == "" || only == "mixed") test_mixed();
   if (only == "" || only == "reset_write") reset_case("reset_write", 1'b0);
   if (only == "" || only == "reset_fill") reset_case("reset_fill", 1'b1);
+  if (only == "" || only == "bits_other") test_bits_other();
+  if (only == "" || only == "write_error_last") test_write_error_last();
+  for (int delay = 0; delay < 3; delay++) begin
+    if (only == "" || only == $sformatf("withdraw_setup_%0d", delay)) withdraw_setup_case(delay);
+  end
   $display("%0d passed, %0d failed", passed, failed);
   $finish;
 end
@@ -375,7 +380,8 @@ tdi_error_cg tdi_error_cover = new();
 // a TI block's record as the take leaves it, and the error events
 always @(posedge clk) begin
   if (rst_n && dut.take_blocks_valid) begin
-    if (dut.take_blocks_block.err == ERR_NONE) tdi_tile_cover.sample(dut.take_blocks_block.shape.tile);
+    if (dut.take_blocks_block.err == ERR_NONE)
+      tdi_tile_cover.sample(dut.take_blocks_block.shape.tile);
     else tdi_refusal_cover.sample(4'(dut.take_blocks_block.err));
   end
   if (rst_n && tdi_regs_evt.err_valid) tdi_error_cover.sample(4'(tdi_regs_evt.err));
@@ -389,6 +395,64 @@ c_tdi_withdraw_full :
 cover property (@(posedge clk) rst_n && dut.u_mgz_tdi_chk.u_order.withdrawn &&
                 (dut.u_mgz_tdi_chk.u_order.full_q == '1));
 
+// a withdrawal that drops a fill still being set up
+c_tdi_withdraw_in_setup :
+cover property (@(posedge clk) rst_n && dut.u_fill.setup_drop && !dut.u_fill.setup_dropped_q);
+
 // an address held back because the read-out's skid buffer is full
 c_tdi_skid_full :
 cover property (@(posedge clk) rst_n && dut.u_readout.addr_valid && !dut.u_readout.issue);
+
+// BITS of 3, 5, 9 and 10, and 12 in a normal frame, which no other case takes;
+// the two normal frames of 3 and 5 are refused for a count one off N_cells
+task automatic test_bits_other();
+  begin_test("bits_other", "bits_other");
+  run_case(case_limit(), 1'b1);
+  end_test();
+endtask
+
+// an error response on the last write burst of a TI block, which arrives
+// after every other burst of the block has been sent
+task automatic test_write_error_last();
+  begin_test("write_error_last", "write_error_last");
+  run_case(case_limit(), 1'b0);
+  end_test();
+endtask
+
+// as withdraw_holds, but the lane leaves an offer of stream A that comes
+// while it reads out the FEC block before, and A loses its room delay cycles
+// after the fill of the buffer that read-out frees is handed over, so that
+// the withdrawal drops a fill still being set up
+task automatic withdraw_setup_case(int delay);
+  int a;
+  int b;
+  longint start;
+  begin_test($sformatf("withdraw_setup_%0d", delay), "withdraw_holds");
+  a = blocks[0].stream;
+  b = blocks[1].stream;
+  room[a] = 1'b1;
+  room[b] = 1'b0;
+  lane_return_pct = 0;
+  queue_blocks();
+  start = longint'(cycle);
+  while (!(tdi_cellin_offer_valid && int'(tdi_cellin_offer.stream) == a && !locked &&
+           cell_q.size() > 0) && longint'(cycle) - start < case_limit())
+    @(negedge clk);
+  lane_hold[a] = 1'b1;
+  while (!dut.u_fill.job_take && longint'(cycle) - start < case_limit()) @(negedge clk);
+  if (!dut.u_fill.job_take || !tdi_cellin_offer_valid)
+    error("no fill handed over while an offer of stream A was open");
+  repeat (delay) @(negedge clk);
+  room[a] = 1'b0;
+  room[b] = 1'b1;
+  start   = longint'(cycle);
+  while (withdrawals[a] == 0 && longint'(cycle) - start < 20000) @(negedge clk);
+  if (withdrawals[a] == 0) error($sformatf("offer of stream %0d not withdrawn", a));
+  lane_hold[a] = 1'b0;
+  start = longint'(cycle);
+  while (!blocks[1].ended && longint'(cycle) - start < case_limit()) @(negedge clk);
+  room[a] = 1'b1;
+  wait_done(case_limit());
+  end_checks(1'b0);
+  end_test();
+endtask
