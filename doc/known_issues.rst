@@ -338,6 +338,14 @@ These do not fail a test today.
     generator trusts its job, which the take checks keep legal.
   - The LPDDR model has no bank busy times, read-write turnaround or shared
     data bus, so the read latency under load comes only from queueing.
+  - The unit bench's lane never ends a lock in the cycle of the take, which
+    the specification allows, and no test reaches the withdrawal of a fill
+    job that still waits for the fill side (``mgz_tdi_blocks.sv``, the drop
+    of a held job).
+  - The read-out runs one FEC block at a time, so the cell input must hold
+    an ADMIT until the previous FEC block's last cell is taken (:doc:`tdi`).
+    The unit's checker asserts this rule, and the cell input that must keep
+    it is not built yet.
 
 Missed targets
 --------------
