@@ -59,7 +59,7 @@ take away to force withdrawals) and the register block, with the LPDDR model
 behind the port. Its scoreboard checks every cell of every admitted FEC
 block in each stream's order, the error frames with their codes and counts,
 the bank take and release events, the counter events and the LPDDR bytes a
-TI block. The 21 tests run at eight and at two streams, and the rate tests
+TI block. The 26 tests run at eight and at two streams, and the rate tests
 assert one cell a cycle inside each FEC block and at least 0.8 cell a cycle
 over 40. ``make test-tdi-addr`` runs the address generator alone and inside
 the read-out on jobs of every N_d and DVB-T2 FEC block size against the

@@ -278,7 +278,7 @@ take any value (see the known issues).
 The time and cell deinterleaver (`rtl/tdi`, specified in `doc/tdi.rst`) is
 built and tested on its own, with an LPDDR model behind its AXI4 master
 port, and is not yet connected to either build (see the known issues). Its
-unit bench runs 21 tests at eight and at two streams against the model's
+unit bench runs 26 tests at eight and at two streams against the model's
 transmitter and deinterleaver.
 
 | figure | target | measured | make target |
