@@ -1494,27 +1494,28 @@ a point of its table is not hit, unless :doc:`known_issues` lists it. The
 default arm of the offer state in ``mgz_tdi_blocks.sv`` is excluded, since no
 transition or reset writes the three unused codes of that 3-bit register.
 
-The figures below are those of ``make coverage-tdi``, run once on its own,
-whose 52 tests of ``make test-tdi`` and 216 checks of ``make
-test-tdi-addr`` all passed. Every point of the unit's cover point table was hit. The unit had
-1,155 of 1,160 lines (99.6%) and 426 of 432 branches (98.6%).
+The figures below are those of ``make coverage-tdi`` on the final RTL, whose
+52 tests of ``make test-tdi`` and 216 checks of ``make test-tdi-addr`` all
+passed. Every point of the unit's cover point table was hit. The unit had
+1,160 of 1,165 lines (99.6%) and 432 of 438 branches (98.6%).
 
 ===================================  ==================  ==================
 file                                 lines               branches
 ===================================  ==================  ==================
-``tdi/mgz_tdi_addr.sv``              118/118 100.0%      32/32 100.0%
+``tdi/mgz_tdi_addr.sv``              122/122 100.0%      34/34 100.0%
 ``tdi/mgz_tdi_blocks.sv``            263/266 98.9%       106/110 96.4%
 ``tdi/mgz_tdi_fecbuf.sv``            12/12 100.0%        8/8 100.0%
 ``tdi/mgz_tdi_fill.sv``              201/201 100.0%      66/66 100.0%
 ``tdi/mgz_tdi_readout.sv``           28/28 100.0%        14/14 100.0%
-``tdi/mgz_tdi_take.sv``              134/134 100.0%      48/48 100.0%
+``tdi/mgz_tdi_take.sv``              135/135 100.0%      50/50 100.0%
 ``tdi/mgz_tdi_turn.sv``              243/243 100.0%      78/78 100.0%
-``tdi/mgz_tdi_write.sv``             113/113 100.0%      48/48 100.0%
+``tdi/mgz_tdi_write.sv``             113/113 100.0%      50/50 100.0%
 ===================================  ==================  ==================
 
 Before the cases ``bits_other``, ``write_error_last`` and
 ``withdraw_setup_0`` to ``withdraw_setup_2`` were added, the same merge of
-the two suites gave 40 of 48 branches (83.3%) in ``mgz_tdi_take.sv``, since
+the two suites gave 40 of 48 branches (83.3%) in ``mgz_tdi_take.sv`` (on the
+RTL before its last changes), since
 no TI block had BITS 3, 5 or 10, or 9 or 12 in a normal frame. It also left
 the write's DDR_WRITE at the last response, met by ``write_error_last``, and
 a fill dropped during its set-up in ``mgz_tdi_fill.sv``, met by the
