@@ -49,7 +49,7 @@ Time deinterleaver bench
 
 The time and cell deinterleaver is not yet in either build, so its unit bench
 (``make test-tdi``, ``dv/unit/tdi``) is its only test at its ports. The
-model's transmitter writes each case's TI blocks (``dv/tests/cases/tdi_unit.json``),
+model's transmitter writes each case's TI blocks (``dv/tests/cases/tdi/tdi_unit.json``),
 the expected take answers and error-frame counts, the FEC blocks in decoding
 order and the LPDDR bytes of the layout. The bench plays the cell input
 (takes, reservations against the corner-turn room and copy beats with a

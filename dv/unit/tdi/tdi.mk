@@ -1,7 +1,7 @@
 TDI_DIR := dv/unit/tdi
 TDI_BUILD ?= $(BUILD)/tdi
 TDI_SEED ?= 1
-TDI_CASES := dv/tests/cases/tdi_unit.json
+TDI_CASES := dv/tests/cases/tdi/tdi_unit.json
 TDI_VECTORS := $(TDI_BUILD)/vectors/.complete
 
 # the unit's file list, whose paths are relative to its own folder
