@@ -397,25 +397,15 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: whether ``.ci/run`` keeps within 80 minutes on two cores depends on
-  the load on the machine's other cores. On the final RTL, confined to two
-  cores with an empty home directory, it passed in 100.1 minutes with about
-  11,900 s of CPU time while layout and synthesis used the other six cores for
-  its first 65 minutes. With the deinterleaver's package added and other
-  simulations and proofs on the other cores (load average 8 to 10.5, the run
-  included), it took 43.1 minutes with 5,001 s (:doc:`verification`), each
-  step taking 38% to 60% of its CPU time in the loaded run. In the second run
-  the Verilator and slang runs of ``make lint`` did not run, because the
-  package failed ``make lint-format``, and the whole of ``make -k lint`` takes
-  about 70 s more. The run is bound by its CPU time. ``make test`` took
-  2,765 s of it, of which the top-level tests of both builds in the simulator took
-  1,713 s and ``make test-prepare``, the shared Verilator builds, 678 s. The
-  top-level coverage model with its tests and the report took 1,507 s. The two
-  cores of the second run share one physical core, and there the steps running
-  side by side cost every suite of ``make test`` 8% to 35% more CPU time than
-  ``make test`` alone. The aim of 30 minutes, about 3,600 s of CPU time on
-  such cores, is not met, and the time and cell deinterleaver's tests, which
-  will add to it, are not built yet.
+- CI time: ``.ci/run`` on a clean clone of the final tree, confined to two
+  cores with an empty home directory on an otherwise quiet machine, passed in
+  71.7 minutes with about 8,100 s of CPU time (:doc:`verification`). That is
+  inside the limit of 80 minutes, with little margin, and far from the aim of
+  30 minutes. ``make formal`` ends last, because its proofs run one after
+  another and the deinterleaver's two bounded control proofs took 1,586 s and
+  1,655 s of it on the shared cores. An earlier run took 100.1 minutes while
+  layout ran on the other six cores, so the figure depends on the load on the
+  machine's other cores.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block, and every unit meets it alone with ideal
   clocks too (README, Synthesis). Every layout run meets it at both corners

@@ -827,6 +827,33 @@ to the end. ``make test`` and the last coverage test ended within 25 s of
 each other, so the order of the steps leaves no core idle and only less CPU
 time can shorten the run.
 
+The tree with the time and cell deinterleaver's unit, its benches, proofs
+and mutants was timed with ``.ci/run`` on a clean clone, confined to cores 0
+and 1 (``taskset -c 0,1``) with an empty ``HOME`` and ``CI=true``, while the
+other six cores were idle apart from one proof of the same tree that ended
+after the first ten minutes. It passed in 4,300 s (71.7 minutes) with
+7,608 s of user and 492 s of system time (``/usr/bin/time``). ``make
+formal`` ended last. Its proofs run one after another, and ``tdi_order`` and
+``tdi_deep`` took 1,586 s and 1,655 s, against 327 s and 944 s alone on a
+free core. The steps took:
+
+========================  =====================
+step                      wall, CPU
+========================  =====================
+``make test-vectors``     114 s, 225 s
+``make elab``             16 s, 3 s
+``make lint``             407 s, 87 s
+``make mutants-equiv``    488 s, 110 s
+``make mutants``          757 s, 496 s
+``make formal``           4,182 s, 2,017 s
+``make test-verilator``   1,707 s, 782 s
+``make test``             3,686 s, 3,610 s
+``make coverage``         3,689 s, 765 s
+========================  =====================
+
+``make test`` passed 2,184 tests, and coverage reached 99.5% of lines and
+98.9% of branches with every cover point hit.
+
 ``make test`` was also timed alone on the same two cores, from an empty build
 folder after ``make -j2 test-vectors`` (``taskset -c 0,1 make test``). It
 passed all 1,890 tests in 1,233 s with 2,394 s of CPU time. The figures are
