@@ -31,60 +31,13 @@ module tb_tdi_addr;
   int failed = 0;
   int file;
 
-  string name;
-  int n_d;
-  int n_cells;
-  logic [TDI_REG_MAX-1:0] taps;
-  logic [TDI_REG_MAX*TDI_PERM_W-1:0] perm;
-  int cols;
-  int n_r;
-  int stride;
-  int shift;
-  int pace;
-  int expected[];
-
-  function automatic bit read_case(int c);
-    logic [31:0] word;
-    if ($fscanf(
-            file,
-            "case %s %d %d %h %h %d %d %d %d %d\n",
-            name,
-            n_d,
-            n_cells,
-            taps,
-            perm,
-            cols,
-            n_r,
-            stride,
-            shift,
-            pace
-        ) != 10) begin
-      $display("FAIL vectors: bad header of case %0d", c);
-      return 1'b0;
-    end
-    expected = new[n_cells];
-    for (int q = 0; q < n_cells; q++) begin
-      if ($fscanf(file, "%h\n", word) != 1) begin
-        $display("FAIL vectors: case %s ends at address %0d", name, q);
-        return 1'b0;
-      end
-      expected[q] = int'(word);
-    end
-    return 1'b1;
-  endfunction
+  `include "tb_tdi_case.svh"
 
   task automatic pulse_start();
     @(negedge clk);
-    job.n_cells = TDI_CELLS_W'(n_cells);
-    job.n_d = TDI_ND_W'(n_d);
-    job.generator.taps = taps;
-    job.generator.perm = perm;
-    job.cols = TDI_COLS_W'(cols);
-    job.n_r = TDI_CELLS_W'(n_r);
-    job.stride = TDI_ROWS_W'(stride);
-    job.shift = TDI_CELLS_W'(shift);
+    job   = case_job();
     start = 1'b1;
-    next = 1'($urandom_range(1));
+    next  = 1'($urandom_range(1));
     @(negedge clk);
     start = 1'b0;
     job   = '1;

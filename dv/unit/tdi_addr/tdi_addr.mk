@@ -23,7 +23,7 @@ TDI_ADDR_SRC_readout := $(TDI_READOUT_RTL)
 
 # testbench style warnings are not lint findings of the design
 TDI_ADDR_VFLAGS := --binary --build-jobs 2 $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-lint \
-  -Wno-style --x-initial unique --x-assign unique
+  -Wno-style --x-initial unique --x-assign unique -I$(TDI_ADDR_DIR)
 
 .PHONY: test-tdi-addr lint-tdi-addr
 
@@ -38,7 +38,7 @@ $(TDI_ADDR_BUILD)/vectors.txt: $(TDI_ADDR_DIR)/tdi_addr_vectors.py dv/model/mgzm
 	mv $@.tmp $@
 
 define TDI_ADDR_BENCH
-$(TDI_ADDR_BUILD)/$(1)/Vtb_tdi_$(1): $(TDI_ADDR_SRC_$(1)) $(TDI_ADDR_TB_$(1))
+$(TDI_ADDR_BUILD)/$(1)/Vtb_tdi_$(1): $(TDI_ADDR_SRC_$(1)) $(TDI_ADDR_TB_$(1)) $(TDI_ADDR_DIR)/tb_tdi_case.svh
 	@mkdir -p $(TDI_ADDR_BUILD)/$(1)
 	verilator $(TDI_ADDR_VFLAGS) $$(COV_VFLAGS) --top-module tb_tdi_$(1) --Mdir $(TDI_ADDR_BUILD)/$(1) \
 	  $(TDI_ADDR_SRC_$(1)) $(TDI_ADDR_TB_$(1)) > $(TDI_ADDR_BUILD)/$(1)/verilate.log 2>&1 \
