@@ -126,6 +126,6 @@ sim-tdi: $(TDI_VECTORS)
 	$(call sim_total,sim-tdi,tdi-large tdi-small)
 
 sim-tdi-addr: $(TDI_ADDR_BUILD)/vectors.txt
-	$(call sim_run,tdi-addr,tb_tdi_addr,mgz_tdi_addr,+vectors=$(TDI_ADDR_BUILD)/vectors.txt +seed=$(SIM_SEED) $(TDI_ADDR_SRC_addr) $(TDI_ADDR_TB_addr))
-	$(call sim_run,tdi-readout,tb_tdi_readout,mgz_tdi_readout,+vectors=$(TDI_ADDR_BUILD)/vectors.txt +seed=$(SIM_SEED) $(TDI_ADDR_SRC_readout) $(TDI_ADDR_TB_readout))
+	$(call sim_run,tdi-addr,tb_tdi_addr,mgz_tdi_addr,+incdir+$(TDI_ADDR_DIR) +vectors=$(TDI_ADDR_BUILD)/vectors.txt +seed=$(SIM_SEED) $(TDI_ADDR_SRC_addr) $(TDI_ADDR_TB_addr))
+	$(call sim_run,tdi-readout,tb_tdi_readout,mgz_tdi_readout,+incdir+$(TDI_ADDR_DIR) +vectors=$(TDI_ADDR_BUILD)/vectors.txt +seed=$(SIM_SEED) $(TDI_ADDR_SRC_readout) $(TDI_ADDR_TB_readout))
 	$(call sim_total,sim-tdi-addr,tdi-addr tdi-readout)
