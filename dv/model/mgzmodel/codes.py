@@ -94,6 +94,10 @@ class Code:
     ms_param: int = 6
     profile: list = field(default_factory=list)
     row_of_layer: np.ndarray = None
+    # the descriptor rule a loaded list breaks (a table error), and the code
+    # whose codewords are sent for it
+    fault: str = ""
+    source: object = None
 
     @property
     def q(self):
@@ -144,6 +148,18 @@ class Code:
         other = Code(**{**self.__dict__})
         other.ms_mode = mode
         other.ms_param = param
+        return other
+
+    def with_groups(self, groups):
+        """The same list with the groups of some entries replaced, loaded as
+        it stands, so that it may break a descriptor rule. Frames of it are
+        sent as codewords of this code."""
+        other = Code(**{**self.__dict__})
+        other.group = self.group.copy()
+        for entry, group in groups.items():
+            other.group[int(entry)] = group
+        other.fault = descriptor_fault(other)
+        other.source = self
         return other
 
 
@@ -332,6 +348,67 @@ def build_code(rate, is_short, seed=None):
     return code
 
 
+def listed_code(spec):
+    """A code of a case's own, from its descriptor list.
+
+    spec gives name, length (short or normal), k_groups, t (BCH errors),
+    optional ms_mode and ms_param, and layers: one list a layer in decoding
+    order, each entry [group, shift] or [group, shift, 1] for the staircase
+    entry. rows gives the check row group of each layer (natural order when
+    absent). The parity groups must form the staircase that the encoder
+    accumulates, so that every frame sent is a codeword.
+    """
+    is_short = spec.get("length", "normal") == "short"
+    n = N_SHORT if is_short else N_NORMAL
+    k_groups = spec["k_groups"]
+    layers = spec["layers"]
+    q = n // CIRC - k_groups
+    rows = np.array(spec.get("rows", range(len(layers))), dtype=int)
+    if len(layers) != q or sorted(rows.tolist()) != list(range(q)):
+        raise ValueError("%s: %d layers for %d check row groups" % (spec["name"], len(layers), q))
+
+    group_list, shift_list, last_list, stair_list, repeat_list = [], [], [], [], []
+    for layer, row in zip(layers, rows):
+        # row j holds parity groups K + j - 1 and K + j at shift 0, and row 0
+        # closes the staircase with the last parity group at shift 359
+        parity = sorted((int(e[0]), int(e[1]), len(e) > 2 and bool(e[2])) for e in layer if e[0] >= k_groups)
+        if row == 0:
+            expected = sorted([(k_groups, 0, False), (k_groups + q - 1, CIRC - 1, True)])
+        else:
+            expected = [(k_groups + row - 1, 0, False), (k_groups + row, 0, False)]
+        if parity != expected:
+            raise ValueError("%s: row %d is not on the staircase" % (spec["name"], row))
+        previous = None
+        for index, entry in enumerate(layer):
+            group, shift = int(entry[0]), int(entry[1])
+            group_list.append(group)
+            shift_list.append(shift)
+            last_list.append(index == len(layer) - 1)
+            stair_list.append(len(entry) > 2 and bool(entry[2]))
+            repeat_list.append(group == previous)
+            previous = group
+
+    code = Code(
+        name=spec["name"],
+        rate="listed",
+        n=n,
+        k=CIRC * k_groups,
+        is_short=is_short,
+        group=np.array(group_list, dtype=np.int32),
+        shift=np.array(shift_list, dtype=np.int32),
+        last=np.array(last_list, dtype=bool),
+        staircase=np.array(stair_list, dtype=bool),
+        repeat=np.array(repeat_list, dtype=bool),
+        t=spec.get("t", BCH_T_SHORT),
+        m=BCH_M_SHORT if is_short else BCH_M_NORMAL,
+        ms_mode=spec.get("ms_mode", MS_NORMALIZED),
+        ms_param=spec.get("ms_param", 7),
+        row_of_layer=rows,
+    )
+    check_code(code)
+    return code
+
+
 def layer_writes(issued, t_last, last_write, quarters=1):
     """Write-back of one layer under the run rule.
 
@@ -404,26 +481,41 @@ def schedule_layers(layers, rounds=3):
     return chosen
 
 
-def check_code(code):
-    """Check the descriptor rules of the specification."""
-    if code.layers > MAX_LAYERS or code.circulants > MAX_CIRCULANTS:
-        raise ValueError("%s: too many layers or circulants" % code.name)
+def descriptor_fault(code):
+    """The first table error of a descriptor list (doc/interface.rst, Errors),
+    or an empty string."""
+    if not 1 <= code.circulants <= MAX_CIRCULANTS:
+        return "DESC_COUNT outside 1 to %d" % MAX_CIRCULANTS
+    if code.layers > MAX_LAYERS:
+        return "more than %d layers" % MAX_LAYERS
     if not code.last[-1]:
-        raise ValueError("%s: final entry does not end a layer" % code.name)
+        return "final entry without LAST_IN_LAYER"
+    if np.any(code.group >= code.groups):
+        return "group at or above N / 360"
+    if np.any(code.shift >= CIRC):
+        return "shift above 359"
     if code.layer_degrees().max() > MAX_LAYER_DEGREE:
-        raise ValueError("%s: layer degree above %d" % (code.name, MAX_LAYER_DEGREE))
+        return "layer degree above %d" % MAX_LAYER_DEGREE
     for s in code.layer_slices():
         groups = code.group[s]
         seen = set()
         for i, g in enumerate(groups):
             if code.repeat[s.start + i]:
                 if i == 0 or groups[i - 1] != g:
-                    raise ValueError("%s: repeat flag on a different group" % code.name)
+                    return "repeat flag on a different group"
             elif g in seen:
-                raise ValueError("%s: non-adjacent repeat of group %d" % (code.name, g))
+                return "non-adjacent repeat of group %d" % g
             seen.add(int(g))
-    if np.any(code.shift >= CIRC) or np.any(code.group >= code.groups):
-        raise ValueError("%s: bad group or shift" % code.name)
+        if max(np.unique(groups, return_counts=True)[1]) > 4:
+            return "a group more than four times in a layer"
+    return ""
+
+
+def check_code(code):
+    """Check the descriptor rules of the specification."""
+    fault = descriptor_fault(code)
+    if fault:
+        raise ValueError("%s: %s" % (code.name, fault))
 
 
 def group_touches(code):

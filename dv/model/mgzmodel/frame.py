@@ -92,6 +92,9 @@ def run(frame, bch=None, plans=None):
         llr = channel_llrs(frame)
     except bitdi.TableError:
         return Outcome(error=ERR_TABLE)
+    if code.fault:
+        # a descriptor fault is found in the first pass, so no iteration completes
+        return Outcome(error=ERR_TABLE)
     if frame.bypass:
         hard = (llr < 0).astype(np.uint8)
         return Outcome(llr=llr, hard=hard, payload=hard.copy())

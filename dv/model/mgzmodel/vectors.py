@@ -68,9 +68,14 @@ def load_case(path):
 def make_code(spec):
     if isinstance(spec, str):
         return codes.get_code(spec)
+    if "layers" in spec:
+        return codes.listed_code(spec)
     code = codes.get_code(spec["name"])
     if "ms_mode" in spec:
         code = code.with_min_sum(spec["ms_mode"], spec["ms_param"])
+    if "group_at" in spec:
+        # entries loaded with other groups, which may be a table error
+        code = code.with_groups(spec["group_at"])
     return code
 
 
@@ -121,7 +126,7 @@ class Case:
                 ts = self.tables[spec["tables"]]
                 stream_spec = self.streams.get(stream, {})
                 lane = frame.LANE_SAT if stream_spec.get("source", "memory") == "satellite" else frame.LANE_MEM
-                data, codeword = encode.random_frame(code, rng, self.bch[slot])
+                data, codeword = encode.random_frame(code.source or code, rng, self.bch[slot])
                 if spec.get("invert"):
                     # every bit sent as its complement
                     codeword = codeword ^ 1

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from mgzmodel import codes
+from mgzmodel import codes, encode, paritycheck
 
 NORMAL_K = [16200, 21600, 25920, 32400, 38880, 43200, 48600, 51840, 54000, 57600, 58320]
 SHORT_K = [3240, 5400, 6480, 7200, 9720, 10800, 11880, 12600, 13320, 14400, 14760]
@@ -114,3 +114,60 @@ def test_checker_refuses_non_adjacent_repeat():
     broken.repeat[s.start + 2] = False
     with pytest.raises(ValueError):
         codes.check_code(broken)
+
+
+def listed_spec(code, natural=False):
+    """A team code written out as a case's descriptor list."""
+    layers = [
+        [[int(code.group[i]), int(code.shift[i])] + ([1] if code.staircase[i] else []) for i in range(s.start, s.stop)]
+        for s in code.layer_slices()
+    ]
+    rows = [int(r) for r in code.row_of_layer]
+    if natural:
+        layers = [layers[rows.index(r)] for r in range(len(rows))]
+        rows = list(range(len(rows)))
+    return {"name": "listed", "length": "short", "k_groups": code.k_groups, "t": code.t, "layers": layers, "rows": rows}
+
+
+def test_listed_code_matches_its_source():
+    code = codes.get_code("short_8_9")
+    listed = codes.listed_code(dict(listed_spec(code), ms_mode=code.ms_mode, ms_param=code.ms_param))
+    assert np.array_equal(listed.descriptor_words(), code.descriptor_words())
+    assert np.array_equal(listed.row_of_layer, code.row_of_layer)
+    assert (listed.k, listed.k_bch, listed.layers) == (code.k, code.k_bch, code.layers)
+
+
+def test_listed_code_in_natural_order_sends_codewords():
+    spec = listed_spec(codes.get_code("short_1_2"), natural=True)
+    del spec["rows"]
+    listed = codes.listed_code(spec)
+    rng = np.random.default_rng(4)
+    _, codeword = encode.random_frame(listed, rng)
+    assert paritycheck.holds(paritycheck.descriptors_of(listed), codeword)
+
+
+def test_listed_code_refuses_a_broken_staircase():
+    spec = listed_spec(codes.get_code("short_1_2"))
+    layer = spec["layers"][1]
+    parity = next(i for i, entry in enumerate(layer) if entry[0] >= spec["k_groups"])
+    layer[parity] = [layer[parity][0], 5]
+    with pytest.raises(ValueError):
+        codes.listed_code(spec)
+
+
+def test_descriptor_faults():
+    code = codes.get_code("short_1_2")
+    assert codes.descriptor_fault(code) == ""
+    assert codes.descriptor_fault(code.with_groups({0: 45})) == "group at or above N / 360"
+    wide = code.with_groups({})
+    wide.shift = code.shift.copy()
+    wide.shift[3] = 360
+    assert codes.descriptor_fault(wide) == "shift above 359"
+    # five occurrences of one group in a layer, as one run of repeats
+    s = code.layer_slices()[0]
+    heavy = code.with_groups({s.start + i: int(code.group[s.start]) for i in range(5)})
+    heavy.repeat = code.repeat.copy()
+    heavy.repeat[s.start + 1 : s.start + 5] = True
+    assert codes.descriptor_fault(heavy) == "a group more than four times in a layer"
+    broken = code.with_groups({0: 45})
+    assert broken.source is code and broken.fault

@@ -206,3 +206,25 @@ def test_rotated_frames(tmp_path):
     assert cell_llr[0].all() and cell_llr[-2].all() and not cell_llr[-1].any()
     hard = (bitdi.deinterleave(ts, code.n, code.k, cell_llr) < 0).astype(np.uint8)
     assert records[1][2] == code.n and records[1][4:] == frame.payload_words(hard)
+
+
+def test_descriptor_list_fault(tmp_path):
+    # a list whose first entry names group 45 of 45 is loaded as it stands and
+    # ends its frames with TABLE; the same code intact decodes
+    case = {
+        "seed": 9,
+        "codes": {"0": {"name": "short_1_2", "group_at": {"0": 45}}, "1": "short_1_2"},
+        "tables": {"0": {"modulation": "qpsk", "style": "sequential", "length": "short", "esn0_db": 8.0}},
+        "streams": {"0": {"source": "memory", "cap": 10, "budget": 10}},
+        "frames": [
+            {"stream": 0, "code": 0, "tables": 0, "modcod": 3, "esn0_db": 8.0},
+            {"stream": 0, "code": 1, "tables": 0, "modcod": 3, "esn0_db": 8.0},
+        ],
+    }
+    vectors.generate(case, str(tmp_path), "fault")
+    regs = dict(line.split() for line in open(tmp_path / "regs.txt") if not line.startswith("#"))
+    assert int(regs["%05x" % vectors.REG_DESC], 16) & 0xFF == 45
+    assert words_of(tmp_path / "expect_0.txt") == [0 | (1 << 19) | (3 << 20), (3 << 8) | (1 << 16), 0, 0]
+    decoded = words_of(tmp_path / "expect_1.txt")
+    assert (decoded[1] >> 16) & 0xF == 0 and (decoded[1] >> 8) & 3 == 0
+    assert len(words_of(tmp_path / "cells_0.txt")) == 8100

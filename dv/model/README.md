@@ -6,7 +6,7 @@ and galois 0.4.11 (dv/requirements.txt).
 
 | module | content |
 | --- | --- |
-| `codes` | the team's quasi-cyclic codes (circulant 360, both frame lengths, staircase accumulator), their schedule, the hazard bound and the hazard-share estimate of both builds |
+| `codes` | the team's quasi-cyclic codes (circulant 360, both frame lengths, staircase accumulator), their schedule, the hazard bound and the hazard-share estimate of both builds, descriptor lists of a case's own and the descriptor rules |
 | `encode` | LDPC encoding (running xor of the staircase) and BCH encoding over GF(2) |
 | `bch` | BCH encoder (byte-wise remainder register) and decoder (syndromes, Berlekamp-Massey, Chien search over the N_bch positions, failure by the length register) on galois fields |
 | `paritycheck` | parity check built with galois.GF2 from the descriptor list alone, independent of the decoder |

@@ -75,6 +75,23 @@ memory frames are at an Es/N0 of 30 to 40 dB and the satellite frames at
 35 dB. In the model every decoded frame stops at its cap after one
 iteration (STOP 1), some with BCH corrections and some with a BCH failure,
 and every bypass frame has ITERATIONS 0 and STOP 3.
+The `top_last_pass*` cases load `natural_4_5`, a short code of the case's own
+(K = 12,960, 36 information groups, 9 layers, 130 circulants) whose layers
+are decoded in row order, so that the first entries of each layer wait on
+groups that the layer before writes. Its last layer holds entries 126 to 129
+on groups 43, 7, 44 and 1: entries 126 and 127 wait on the writes of layer
+7, whose list has group 43 behind three entries that wait on layer 6 and
+group 7 last. The frames are 4096-QAM in
+DVB-T2 style (1,350 cells). In `top_last_pass`, stream 0 (memory, CAP 1) has
+a frame of that code, which stops at its cap with a BCH failure, then a QPSK
+normal rate-1/2 frame (32,400 cells) that stops at its cap, and stream 1
+(satellite, CAP 1) a frame of that code. In `top_last_pass_cap` a memory
+frame converges after 3 iterations at CAP 3 and a satellite frame after 2 at
+CAP 2. In `top_last_pass_queue`, stream 1 (memory, CAP 30) first has a
+normal rate-3/4 frame that runs to its cap, and stream 0 (memory, CAP 1) a
+frame of the listed code, one of short rate 1/2 whose first entry names
+group 45 (ERROR 1, TABLE), and one of short rate 1/2 intact; stream 1 ends
+with a normal rate-3/4 frame that converges after 3 iterations.
 `summary.txt` of each generated folder gives the model's iterations, stop
 reason, BCH result and error code of every frame, then the totals (see
 below).
@@ -150,13 +167,40 @@ streams of the large build. Its generation takes about 20 seconds alone.
 | key | meaning |
 | --- | --- |
 | `seed` | seed of the data and noise generator |
-| `codes` | code slot to code name (`normal_1_2`, `short_9_10`, ...), or an object with `name`, `ms_mode` (0 normalized, 1 offset) and `ms_param` |
+| `codes` | code slot to code name (`normal_1_2`, `short_9_10`, ...), or an object with `name`, `ms_mode` (0 normalized, 1 offset) and `ms_param`, optionally `group_at` (entry to group, entries loaded with another group), or a descriptor list of the case's own (see below) |
 | `tables` | table set to `modulation` (qpsk, 8psk, 16apsk, 32apsk, 16qam ... 4096qam), `style` (sequential, s2, t2), `length` (normal, short), `esn0_db` (sets the output shift) or `shift`, and `name` |
 | `modcods` | MODCOD to `[code slot, table set]` |
 | `streams` | stream to `source` (memory, satellite), `cap`, `budget`, `bypass` and, for satellite streams, `noise_scale` (else taken from the stream's first frame) |
 | `frames` | list of frames: `stream`, `code`, `tables`, `modcod`, `esn0_db`, `count`, and optionally `cap`, `bypass`, `csi` (a weight, `random`, or a list of weights repeated over the cells as sent), `csi_at` (pairs `[index, weight]` that set single cells' weights as sent, negative indices from the end), `erase` (indices of cells as sent, negative from the end, whose I, Q and weight are sent as 0), `noise_scale`, `bch_errors`, `invert` (every codeword bit sent as its complement), `flip_fraction` (that share of the bits, drawn at random, sent complemented), `replay` (`[first, last)`, iteration counts at which the budget may cut the frame) and, for memory frames only, `cell_count` (the descriptor's cell count, with the cells repeated or cut to it) and `code_slot` (the code slot the descriptor names, which may be one the case never loads) |
 | `min_average_iterations` | optional floor for the model's average iterations over the case |
 | `random_frames` | optional: `count` frames appended to `frames`, each with a stream drawn from `streams` and a mode (`code`, `tables`, `modcod`, `esn0_db`) drawn from `modes`, with up to `esn0_spread_db` added to its Es/N0, from its own `seed` (module `randomcase`) |
+
+## Codes of a case's own
+
+A code slot given as an object with `layers` is a descriptor list of the
+case's own (`codes.listed_code`). Its keys are:
+
+| key | meaning |
+| --- | --- |
+| `name` | name in the summary |
+| `length` | `short` or `normal` |
+| `k_groups` | K / 360 |
+| `t` | BCH errors (default 12) |
+| `ms_mode`, `ms_param` | min-sum correction (default normalized, 7) |
+| `layers` | one list a layer in decoding order, each entry `[group, shift]`, or `[group, shift, 1]` for the staircase entry |
+| `rows` | check row group of each layer (default row order) |
+
+LAST_IN_LAYER and REPEAT follow from the lists. The parity part must be the
+staircase that the encoder accumulates: row 0 holds group K/360 at shift 0
+and the last parity group at shift 359 (staircase), every other row `j`
+groups K/360 + j - 1 and K/360 + j at shift 0. Any other list is refused,
+as is one that breaks a descriptor rule of doc/interface.rst.
+
+A team code with `group_at` is loaded with the named entries' groups
+replaced and is not checked. When the list then breaks a descriptor rule
+(`codes.descriptor_fault`), every frame of the slot ends with ERROR 1
+(TABLE), STOP 3, ITERATIONS 0 and no payload, after the cell count and table
+set checks, and its cells are still codewords of the intact code.
 
 ## Rotated table sets
 
