@@ -330,6 +330,7 @@ module tb #(
   `include "tb_tests_perf.svh"
 `endif
   `include "tb_tests_rotated.svh"
+  `include "tb_tests_last_pass.svh"
 
   // each test file dispatches its own tests
   task automatic run_test(input string name);
@@ -338,6 +339,7 @@ module tb #(
     if (!found) run_modes_test(name, found);
     if (!found) run_periph_test(name, found);
     if (!found) run_rotated_test(name, found);
+    if (!found) run_last_pass_test(name, found);
     if (!found) run_gate_test(name, found);
 `ifndef MGZ_GATE_LEVEL
     if (!found) run_perf_test(name, found);
