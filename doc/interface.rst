@@ -201,6 +201,13 @@ free, as soon as the demapper frees one:
   ``tuser[10:8]`` and spends that stream's next index, also when several are
   lost back to back before a marker fits.
 
+With the core clock at its rate the FIFO can still fill when the port sends,
+back to back, frames cut short to fewer than about 70 cells or dropped frames
+of one or two cells, because an admitted frame costs the lane its 65 header
+and table cycles and a frame start dropped at the FIFO head about 3.5 core
+cycles. Their losses count as OVERFLOW, like those of frames that arrive
+before the FIFO has drained.
+
 Cells that follow a loss are discarded up to the next frame start that finds
 room. Cells that find the eight-entry clock crossing in front of the FIFO
 full, which happens only while the core clock is stopped or slower than the
@@ -244,8 +251,9 @@ raised. Software consumes records and advances OUT_RD.
 Iteration limits
 ~~~~~~~~~~~~~~~~
 
-Each stream has an iteration cap (ITER.CAP) and a budget (ITER.BUDGET). Every
-frame completes its first iteration. When the decoder is about to start
+Each stream has an iteration cap (ITER.CAP) and a budget (ITER.BUDGET). A
+frame takes both from ITER at its admission, so a later write applies only to
+frames admitted after it. Every frame completes its first iteration. When the decoder is about to start
 iteration ``i + 1`` of a frame (``i >= 1``), it stops with stop reason cap if
 ``i >= CAP``. Otherwise it continues if a whole normal slot is free or if
 ``i < BUDGET``, and else stops with stop reason budget. The stop reason is
@@ -282,7 +290,11 @@ IRQ_COUNT completions (a value of 0 acts as 1) have been raised since it was
 last cleared, or when at least one has been raised and IRQ_TIMEOUT core cycles
 (if not zero) have passed since the first of them (PENDING rises TIMEOUT + 1
 to TIMEOUT + 2 cycles after the first completion). ``irq_stream[s]`` is
-PENDING of stream ``s``. Writing 1 clears it and the coalescing count.
+PENDING of stream ``s``. Writing 1 clears it and the coalescing count. A
+completion raised before that write takes effect is cleared with the count,
+even if PENDING has not yet risen, and one raised in that cycle or later
+counts toward the next PENDING. Software therefore clears IRQ_STATUS before
+it reads OUT_WR.
 ``irq_error`` is high while ``ERR_CAUSE & ERR_ENABLE`` is not zero.
 
 Concurrent requests
@@ -332,7 +344,8 @@ address            block                     layout
 0x00200-0x002FF    table bank in-flight      0x200 + 4 * (2 * set + bank), RO
 0x00400-0x005FF    MODCOD map                0x400 + 4 * modcod
 0x00800-0x00FFF    code-slot headers         0x800 + 64 * slot + 32 * bank + 4 * word
-0x01000-0x01FFF    stream contexts           0x1000 + 0x200 * stream + offset
+0x01000-0x01FFF    stream contexts           0x1000 + 0x200 * stream + offset;
+                                             streams STREAMS and above unmapped
 0x04000-0x07FFF    table sets                0x4000 + 256 * (2 * set + bank) + 4 * word
 0x10000-0x1FFFF    descriptor store          0x10000 + 4 * entry
 =================  ========================  =========================================
@@ -435,7 +448,9 @@ frame with error code TABLE, on either lane. A satellite frame mapped to a
 CLASS 2 table set whose BITS passes the admission check (BITS 2 to 12 and
 dividing N) is therefore admitted, takes its cells and ends with TABLE. A frame whose cells do not add up
 to exactly N LLRs ends with error code CELL_COUNT. A memory frame whose
-descriptor cell count is wrong ends with CELL_COUNT before any table check.
+descriptor cell count is wrong ends with CELL_COUNT before any table check,
+and one whose cell read fails ends with CELL_READ, also when its table set
+cannot be served.
 
 MODCOD map
 ~~~~~~~~~~
@@ -472,7 +487,8 @@ offset  name             access  reset      fields
 0x064   IRQ_STATUS       RW1C    0          [0] PENDING
 0x068   NEXT_INDEX       RO      0          [15:0] index of the stream's next frame
 0x100   FRAMES_IN        RO      0          frames admitted
-0x104   FRAMES_OUT       RO      0          records completed
+0x104   FRAMES_OUT       RO      0          records completed, lost ones
+                                            included
 0x108   ITERATIONS       RO      0          sum of ITERATIONS of records with
                                             STOP 0, 1 or 2
 0x10C   NONCONVERGED     RO      0          records with STOP 1 or 2
@@ -485,7 +501,9 @@ offset  name             access  reset      fields
 ======  ===============  ======  =========  ========================================
 
 NONCONVERGED counts the records whose stop reason is cap or budget (STOP 1
-or 2), that is frames that the decoder ran and that did not converge. Bypass
+or 2), that is frames that the decoder ran and that did not converge. A record
+lost to a write error counts in FRAMES_OUT, ITERATIONS, NONCONVERGED and the
+BCH counters like any other record. Bypass
 frames and frames with a non-zero error code (STOP 3) are never counted in
 NONCONVERGED or ITERATIONS.
 
@@ -565,14 +583,17 @@ unmapped or partial register access  DECERR, no effect
 descriptor read error                the stream's ring stops (RING_STOPPED),
                                      ERR_CAUSE.DESC_READ; flush restarts it
 cell read error                      the frame finishes with ERROR CELL_READ,
-                                     ERR_CAUSE.CELL_READ
+                                     ERR_CAUSE.CELL_READ, also when its table
+                                     set cannot be served
 table error (group at or above       the frame finishes with ERROR TABLE,
 N / 360, shift above 359, more       ERR_CAUSE.TABLE; the decoder never hangs
 layers than LAYERS or than 135,
 DESC_COUNT 0 or
 above 1,024, repeat flag on a
-different group, non-adjacent
-repeat, a group more than four
+different group, a group again
+in a layer other than as a
+flagged repeat right after it,
+a group more than four
 times in a layer, final entry
 without LAST_IN_LAYER, layer degree
 above 32, unservable table set)

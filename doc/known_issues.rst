@@ -269,9 +269,10 @@ These do not fail a test today.
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
   (``tb_bch_bm`` in ``make test-bch``).
-- The satellite FIFO can be filled from the ports only by stopping the core
-  clock, so ``sat_overflow_loss`` is the only top-level test of OVERFLOW and
-  runs outside the stated clock rates.
+- ``sat_overflow_loss`` is the only top-level test of OVERFLOW, and it fills
+  the satellite FIFO by stopping the core clock, outside the stated clock
+  rates. No top-level test fills it at the stated rates with frames cut
+  short or dropped back to back (:doc:`interface`, Overflow).
 - The random mixes see neither a satellite frame's admission decision nor
   the freeing of a slot, so they check the cause of a drop (NO_SLOT or QUOTA)
   only where the port times bound the stream's slots on one side of its quota

@@ -96,11 +96,15 @@ size above half the region
 =================================================================  ============
 
 A refused TI block gives N_FEC error frames when N_FEC is 1 to 1,023 and one
-otherwise. Every TI block taken, refused or not, holds one of the stream's two
-TI buffer entries, records its code and table banks and its generator words,
-and counts in its banks' in-flight counts (``tdi_regs_bank_take``) until its
-last FEC block leaves (``tdi_regs_bank_release``). A stream's entries are used
-in turn.
+otherwise, each offered with N_cells 0, and its error event comes after the
+take's answer. Every TI block taken, refused or not, holds one of the
+stream's two TI buffer entries and records its code and table banks, its
+generator words and the stream's COLS, region base and region size as read at
+the take. It counts in its banks' in-flight counts from
+``tdi_regs_bank_take``, in the cycle after ``tdi_cellin_take_done``, until it
+leaves with the ADMIT or LEAVE outcome of its last FEC block. In that cycle
+``tdi_regs_bank_release`` and its block event are given, and its TI buffer
+entry is free from the next cycle. A stream's entries are used in turn.
 
 Copy
 ----
