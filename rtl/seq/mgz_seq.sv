@@ -181,6 +181,7 @@ module mgz_seq
       .entry_lseq         (entry_lseq),
       .entry_repeat       (entry_repeat),
       .entry_last_in_layer(entry_last_in_layer),
+      .layer_fetched      (lil_issued_q),
       .slot_busy          (slot_busy_q),
       .in_layer           (in_layer),
       .layer_entries      (layer_entries),

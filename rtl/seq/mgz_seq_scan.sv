@@ -12,6 +12,7 @@ module mgz_seq_scan
     input  logic [BUF_DEPTH-1:0][LSEQ_W-1:0] entry_lseq,
     input  logic [BUF_DEPTH-1:0]             entry_repeat,
     input  logic [BUF_DEPTH-1:0]             entry_last_in_layer,
+    input  logic                             layer_fetched,
     input  logic [   WINDOW-1:0]             slot_busy,
     output logic [BUF_DEPTH-1:0]             in_layer,
     output logic [    BUF_W-1:0]             layer_entries,
@@ -33,7 +34,10 @@ module mgz_seq_scan
   end
 
   // a run (first occurrence and its repeats) may start only when all of it
-  // sits in the window, so that it issues without a gap
+  // sits in the window, so that it issues without a gap. Once the layer's
+  // LAST_IN_LAYER entry has issued, every entry of the layer is in the
+  // buffer, and a run at the end of the filled slots must not wait for a
+  // descriptor that may never come (the last pass fetches nothing behind it).
   always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
       logic open;
@@ -53,7 +57,7 @@ module mgz_seq_scan
           end
         end
       end
-      if (tail_lil) begin
+      if (tail_lil || layer_fetched) begin
         run_whole[slot] = 1'b1;
       end
       candidate[slot] = in_layer[slot] && !entry_repeat[slot] && run_whole[slot];
