@@ -36,6 +36,12 @@ module mgz_seq_chk
     input logic                                          select_stop,
     input logic                                          stall,
     input logic            [    WINDOW-1:0]              candidate,
+    input logic            [    WINDOW-1:0]              in_layer,
+    input logic            [    WINDOW-1:0]              entry_repeat,
+    input logic            [    WINDOW-1:0]              run_whole,
+    input logic                                          fetch_walking,
+    input logic                                          fetch_faulted,
+    input logic            [           1:0]              fetch_inflight,
     input logic            [    WINDOW-1:0]              slot_busy,
     input logic            [    WINDOW-1:0][GROUP_W-1:0] slot_group,
     input logic            [     BUF_W-1:0]              buf_count,
@@ -176,6 +182,17 @@ module mgz_seq_chk
       (BUF_W'(slot) < buf_count) |-> (slot_busy[slot] == busy[slot_group[slot]]));
   end
 
+  // A first occurrence of the open layer that is not whole waits for the
+  // descriptor behind it, so one must still be on its way, unless the fetch
+  // stopped at a table error of the frame fetched ahead, which ends that
+  // frame. A last pass fetches nothing behind its final layer.
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot_wait
+    a_wait_fed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      front_valid_q && running_q && (BUF_W'(slot) < buf_count) && in_layer[slot] &&
+          !entry_repeat[slot] && !run_whole[slot] |-> fetch_walking || (fetch_inflight != '0) || fetch_faulted);
+  end
+
   // the parameters loaded ahead of a chained frame's first descriptor are
   // still those of the chain when it arrives
   a_arrive_params :
@@ -222,6 +239,12 @@ bind mgz_seq mgz_seq_chk #(
     .select_stop           (select_stop),
     .stall                 (stall),
     .candidate             (candidate),
+    .in_layer              (in_layer[WINDOW-1:0]),
+    .entry_repeat          (entry_repeat[WINDOW-1:0]),
+    .run_whole             (run_whole),
+    .fetch_walking         (u_fetch.active_q && !u_fetch.ended_q),
+    .fetch_faulted         (u_fetch.fault_pending_q || u_fetch.start_error_q),
+    .fetch_inflight        (fetch_inflight),
     .slot_busy             (slot_busy_q),
     .slot_group            (slot_group),
     .buf_count             (buf_count_q),

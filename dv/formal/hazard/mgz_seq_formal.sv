@@ -366,7 +366,8 @@ module mgz_seq_formal
   end
 
   // a run in progress was whole in the window when it started: its last
-  // entry closes the layer, or the entry behind it is no repeat
+  // entry closes the layer, the entry behind it is no repeat, or the layer's
+  // LAST_IN_LAYER entry had issued before it
   logic [4:0] run_tail;
 
   assign run_tail = 5'(u_seq.cont_slot_q) + 5'(u_seq.run_left_q);
@@ -375,9 +376,25 @@ module mgz_seq_formal
     if (rst_n && u_seq.cont_q) begin
       i_run_whole :
       assert ((run_tail < 5'(u_seq.buf_count_q)) &&
-              (u_seq.buf_q[run_tail[2:0]].desc.last_in_layer ||
+              (u_seq.buf_q[run_tail[2:0]].desc.last_in_layer || u_seq.lil_issued_q ||
                ((run_tail + 5'd1 < 5'(u_seq.buf_count_q)) &&
                 !u_seq.buf_q[3'(run_tail + 5'd1)].desc.repeat_group)));
+    end
+  end
+
+  // a first occurrence of the open layer that waits for the entry behind it
+  // has one on its way, or belongs to a frame fetched ahead whose table
+  // error ends it
+  for (genvar slot = 0; slot < WINDOW; slot++) begin : g_wait_fed
+    always_ff @(posedge clk) begin
+      if (rst_n && u_seq.front_valid_q && u_seq.running_q && (BUF_W'(slot) < u_seq.buf_count_q) &&
+          u_seq.in_layer[slot] && !u_seq.buf_q[slot].desc.repeat_group &&
+          !u_seq.run_whole[slot]) begin
+        i_wait_fed :
+        assert ((u_seq.u_fetch.active_q && !u_seq.u_fetch.ended_q) ||
+                (u_seq.fetch_inflight != '0) || u_seq.u_fetch.fault_pending_q ||
+                u_seq.u_fetch.start_error_q);
+      end
     end
   end
 
@@ -505,6 +522,10 @@ module mgz_seq_formal
       c_squash : cover (seq_ldpc_squash && (wb_count_q != '0));
       c_ahead : cover (u_seq.fetch_adopt && (u_seq.buf_count_q != '0));
       c_back_pending : cover (u_seq.back_valid_q && (u_seq.back_q.started != u_seq.back_q.done));
+      // an entry goes with nothing behind it after its layer's LAST_IN_LAYER
+      c_strand :
+      cover (u_seq.go && !u_seq.cont_q && u_seq.lil_issued_q &&
+             (5'(u_seq.pick) + 5'(u_seq.run_len[u_seq.pick[1:0]]) == 5'(u_seq.buf_count_q)));
     end
   end
 
