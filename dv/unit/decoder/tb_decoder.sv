@@ -17,6 +17,9 @@ module tb_decoder
   localparam int unsigned WORD_CODE = 21;
   localparam int unsigned FLAG_NO_GAP = 1;
   localparam int unsigned FLAG_RESET = 2;
+  // the frame is held back this many cycles after the one before is taken
+  localparam int unsigned FLAG_LATE = 4;
+  localparam int unsigned LATE_GAP = 20000;
   localparam int unsigned COVER_RUN_HELD = 1;
   localparam int unsigned COVER_SQUASH = 2;
   localparam int unsigned COVER_BEHIND = 4;
@@ -32,6 +35,12 @@ module tb_decoder
   // only the stop and the hand-over remain
   localparam int unsigned COVER_AHEAD = 64;
   localparam int unsigned AHEAD_GAP_MAX = 2;
+  // an entry issues with nothing behind it after its layer's LAST_IN_LAYER
+  // entry, and a frame is reported before the frame behind it is taken
+  localparam int unsigned COVER_STRAND = 128;
+  localparam int unsigned COVER_PROMPT = 256;
+  // the frame's first descriptors fail the table checks while fetched ahead
+  localparam int unsigned COVER_FAULT_AHEAD = 512;
   // issues of a frame flagged for a reset before the reset is applied
   localparam int unsigned RESET_AFTER_ISSUES = 8;
 
@@ -280,6 +289,10 @@ module tb_decoder
               next_frame + 1, WORD_FLAGS
           ) & FLAG_NO_GAP) != 0)) begin
         gap <= 0;
+      end else if (next_frame + 1 < frames && (field(
+              next_frame + 1, WORD_FLAGS
+          ) & FLAG_LATE) != 0) begin
+        gap <= LATE_GAP;
       end else begin
         gap <= $urandom_range(0, 3) == 0 ? $urandom_range(1, 40) : 0;
       end
@@ -299,6 +312,7 @@ module tb_decoder
   logic probe_squash;
   logic probe_behind;
   logic probe_reorder;
+  logic probe_strand;
   int   probe_front;
   int   probe_squashed;
 
@@ -328,6 +342,9 @@ module tb_decoder
     probe_behind = probe_hazard && u_seq.back_valid_q && (u_seq.front_q.done == '0) &&
         (u_seq.buf_q[0].layer == '0);
     probe_squash = u_seq.squash_n && !u_seq.front_q.err;
+    probe_strand = u_seq.go && !u_seq.cont_q && u_seq.lil_issued_q &&
+        (int'(u_seq.pick) + int'(u_seq.run_len[u_seq.pick[$clog2(WINDOW)-1:0]]) ==
+        int'(u_seq.buf_count_q));
     probe_front = slot_frame[int'(u_seq.front_q.subslot)];
     probe_squashed = u_seq.iter_to_back ? slot_frame[int'(u_seq.back_q.subslot)] : probe_front;
   end
@@ -372,6 +389,8 @@ module tb_decoder
   int behind[MAX_FRAMES];
   int reorders[MAX_FRAMES];
   int late_hazards[MAX_FRAMES];
+  int strands[MAX_FRAMES];
+  int ahead_faults[MAX_FRAMES];
 
   // scoreboard
   int passed;
@@ -476,6 +495,18 @@ module tb_decoder
                switch_gap, lead_hazards[frame]);
       ok = 1'b0;
     end
+    if ((expect_cover & COVER_STRAND) != 0 && strands[frame] == 0) begin
+      $display("frame %0d: no entry issued with nothing behind it after its layer's last", frame);
+      ok = 1'b0;
+    end
+    if ((expect_cover & COVER_FAULT_AHEAD) != 0 && ahead_faults[frame] == 0) begin
+      $display("frame %0d: no table error while fetched ahead", frame);
+      ok = 1'b0;
+    end
+    if ((expect_cover & COVER_PROMPT) != 0 && next_frame > frame + 1) begin
+      $display("frame %0d: reported after frame %0d was taken", frame, frame + 1);
+      ok = 1'b0;
+    end
     judge(frame, ok, $sformatf(
           "iterations %0d stop %0d err %0d, %0d issues, %0d hazard stalls, %0d reorders, %0d held runs, %0d squashes, %0d waits behind, %0d idle before",
           decoded.status.iterations,
@@ -505,6 +536,8 @@ module tb_decoder
         behind[frame] <= 0;
         reorders[frame] <= 0;
         late_hazards[frame] <= 0;
+        strands[frame] <= 0;
+        ahead_faults[frame] <= 0;
       end
     end else begin
       cycles <= cycles + 1;
@@ -539,6 +572,12 @@ module tb_decoder
       end
       if (probe_reorder) begin
         reorders[probe_front] <= reorders[probe_front] + 1;
+      end
+      if (probe_strand) begin
+        strands[probe_front] <= strands[probe_front] + 1;
+      end
+      if (u_seq.u_fetch.ahead_fault) begin
+        ahead_faults[next_frame] <= ahead_faults[next_frame] + 1;
       end
       if (probe_behind) begin
         behind[probe_front] <= behind[probe_front] + 1;
