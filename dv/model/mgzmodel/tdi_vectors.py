@@ -44,6 +44,7 @@ INJECT_NONE = 0
 INJECT_COPY = 1
 INJECT_WRITE = 2
 INJECT_READ = 3
+INJECT_SHORT = 4
 
 ALL_GENERATORS = 0x1F
 
@@ -157,7 +158,9 @@ def block_record(out, rng, index, block, sizes):
     }
 
     if err != ERR_NONE:
-        fields.update(n_cells=0, written=0, read=0, tile=0, inject=INJECT_NONE, inject_arg=0, cells=0)
+        fields.update(
+            n_cells=0, written=0, written_max=0, read=0, tile=0, inject=INJECT_NONE, inject_arg=0, cells=0
+        )
         out.write("block " + " ".join("%s=%d" % item for item in fields.items()) + "\n")
         out.write("cells 0\n")
         for r in range(frames):
@@ -182,10 +185,20 @@ def block_record(out, rng, index, block, sizes):
     # injected faults and the FEC block errors they cause
     fec_err = [ERR_NONE] * n_fec
     kind, arg = INJECT_NONE, 0
+    written_max = written
     if "copy_error_beat" in inject:
         kind, arg = INJECT_COPY, inject["copy_error_beat"]
         if not 0 <= arg < -(-n_fec * n_cells // 4) - 1:
             raise ValueError("copy error beat %d leaves no beat due after it" % arg)
+        fec_err = [ERR_CELL_READ] * n_fec
+    elif "copy_beats" in inject:
+        # the copy ends early with no error beat; only the bands it completes
+        # may be written
+        kind, arg = INJECT_SHORT, inject["copy_beats"]
+        if not 1 <= arg < -(-n_fec * n_cells // 4):
+            raise ValueError("a short copy of %d beats is not short" % arg)
+        band_cells = layout.tile * layout.n_c
+        written_max = 4 * arg // band_cells * layout.pitch
         fec_err = [ERR_CELL_READ] * n_fec
     elif "write_error_burst" in inject:
         kind, arg = INJECT_WRITE, inject["write_error_burst"] * ti.BURST_BYTES
@@ -206,6 +219,7 @@ def block_record(out, rng, index, block, sizes):
     fields.update(
         n_cells=n_cells,
         written=written,
+        written_max=written_max,
         read=read,
         tile=layout.tile,
         inject=kind,

@@ -24,6 +24,7 @@ import numpy as np
 from .codes import N_NORMAL, N_SHORT
 
 COLS_T2 = 5
+MAX_COLS = 8
 MAX_N_FEC = 1023
 MAX_COLUMNS = 2048
 MAX_TI_CELLS = 2**19 + 2**15
@@ -395,6 +396,9 @@ def minimum_ti_buffer():
 def check_take(n_cells, n_fec, cols, buffer_bytes, generators=TEAM_GENERATORS):
     """The table checks at the take; any failure ends the TI block with TABLE."""
     check_shape(n_cells, n_fec, cols)
+    # the transmitter takes any COLS, the unit at most 8
+    if cols > MAX_COLS:
+        raise TableError("COLS %d above %d" % (cols, MAX_COLS))
     _generator_for(generators, n_cells)
     layout = Layout(n_cells, n_fec, cols)
     if layout.size_bytes > buffer_bytes:

@@ -25,6 +25,9 @@ def block(**fields):
         ({"frame": "normal", "n_fec": 2, "cols": 7}, MIN_REGION, tv.ERR_TABLE),
         ({"bits": 12, "n_fec": 410}, 10 * MIN_REGION, tv.ERR_TABLE),
         ({"gen_valid": 0x1E}, MIN_REGION, tv.ERR_TABLE),
+        ({"bits": 3, "n_fec": 2, "cols": 8}, MIN_REGION, tv.ERR_NONE),
+        ({"bits": 3, "n_fec": 2, "cols": 9}, MIN_REGION, tv.ERR_TABLE),
+        ({"bits": 3, "n_fec": 2, "cols": 15}, MIN_REGION, tv.ERR_TABLE),
     ],
 )
 def test_take_checks_in_order(fields, region, err):
@@ -66,3 +69,41 @@ def test_case_file_round_trip(tmp_path):
     assert words[fec + 5 + 2025 : fec + 5 + 2025 + 5][:3] == ["fec", "1", str(tv.ERR_DDR_READ)]
     refused = dict(word.split("=") for word in words[blocks[2] + 1 : words.index("cells", blocks[2])])
     assert int(refused["err"]) == tv.ERR_CODE_INVALID and int(refused["frames"]) == 2
+
+
+def record_fields(words, start):
+    return dict(word.split("=") for word in words[start + 1 : words.index("cells", start)])
+
+
+@pytest.mark.parametrize(
+    "fields, beats, bands",
+    [
+        # 1,350 cells in one column: 85 bands, the last of 6 rows
+        ({"bits": 12, "n_fec": 1, "cols": 1}, 337, 84),
+        ({"bits": 12, "n_fec": 1, "cols": 1}, 336, 84),
+        ({"bits": 12, "n_fec": 1, "cols": 1}, 290, 72),
+        ({"bits": 8, "n_fec": 3, "cols": 5}, 1518, 25),
+        ({"bits": 12, "n_fec": 2, "cols": 1}, 674, 84),
+    ],
+)
+def test_short_copy_record(tmp_path, fields, beats, bands):
+    block = dict({"frame": "short", "inject": {"copy_beats": beats}}, **fields)
+    case = {"name": "short", "blocks": [block]}
+    path = str(tmp_path / "short.txt")
+    tv.write_case(path, case, seed=3)
+    words = open(path).read().split()
+    record = record_fields(words, words.index("block"))
+    layout = ti.Layout(16200 // fields["bits"], fields["n_fec"], fields["cols"])
+    assert int(record["inject"]) == tv.INJECT_SHORT and int(record["inject_arg"]) == beats
+    assert int(record["written"]) == layout.size_bytes
+    assert int(record["written_max"]) == bands * layout.pitch
+    errors = [int(words[i + 2]) for i, word in enumerate(words) if word == "fec"]
+    assert errors == [tv.ERR_CELL_READ] * fields["n_fec"]
+
+
+@pytest.mark.parametrize("beats", [0, 338])
+def test_short_copy_must_be_short(tmp_path, beats):
+    block = {"frame": "short", "bits": 12, "n_fec": 1, "cols": 1, "inject": {"copy_beats": beats}}
+    case = {"name": "short", "blocks": [block]}
+    with pytest.raises(ValueError):
+        tv.write_case(str(tmp_path / "short.txt"), case, seed=3)

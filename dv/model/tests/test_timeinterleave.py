@@ -309,6 +309,10 @@ def test_take_checks():
         ti.check_take(2025, 0, 5, 2**24)
     with pytest.raises(ti.TableError, match="N_FEC"):
         ti.check_take(2025, 1024, 1, 2**24)
+    ti.check_take(5400, 2, 8, 2**24)
+    for cols in (9, 10, 12, 15):
+        with pytest.raises(ti.TableError, match="COLS"):
+            ti.check_take(5400, 2, cols, 2**24)
 
 
 @pytest.mark.parametrize("n_cells,n_fec", [(2025, 3), (2025, 103), (2025, 205), (8100, 2)])
