@@ -12,6 +12,12 @@ module tb_tdi #(
   localparam longint STALL_CYCLES = 100_000;
   localparam int unsigned ERR_CODES = 8;
 
+  // faults of the model's vector files
+  localparam int INJECT_COPY_ERROR = 1;
+  localparam int INJECT_WRITE_ERROR = 2;
+  localparam int INJECT_READ_ERROR = 3;
+  localparam int INJECT_SHORT_COPY = 4;
+
   logic clk = 1'b0;
   logic rst_n;
 
@@ -196,6 +202,7 @@ module tb_tdi #(
   int unsigned seed = 1;
   int passed = 0;
   int failed = 0;
+  int known = 0;
   int test_errors = 0;
   string current_test = "";
   string vector_dir = "vectors";
@@ -250,6 +257,7 @@ module tb_tdi #(
     int n_fec;
     int tile;
     longint written;
+    longint written_max;
     longint read;
     int inject;
     longint inject_arg;
@@ -346,6 +354,7 @@ module tb_tdi #(
         blk.n_fec = fields["frames"];
         blk.tile = fields["tile"];
         blk.written = fields["written"];
+        blk.written_max = fields["written_max"];
         blk.read = fields["read"];
         blk.inject = fields["inject"];
         blk.inject_arg = fields["inject_arg"];
@@ -372,6 +381,7 @@ module tb_tdi #(
         end
         blk.beats = (blk.cells.size() + CELLS_PER_BEAT - 1) / CELLS_PER_BEAT;
         blk.reserve_limit = blk.beats;
+        if (blk.inject == INJECT_SHORT_COPY) blk.reserve_limit = int'(blk.inject_arg);
         blocks.push_back(blk);
       end else begin
         error($sformatf("vector file: unexpected %s", token));

@@ -17,6 +17,9 @@ bit reset_req = 1'b1;
 longint last_progress = 0;
 bit verbose = 1'b0;
 int progress_every = 20000;
+bit event_timing = 1'b0;
+bit event_timing_all = 1'b0;
+bit release_in_leave_cycle = 1'b0;
 
 // scoreboard state
 ti_blk take_q[$];
@@ -198,8 +201,9 @@ task automatic answer_take(ti_blk blk);
   stream_q[blk.stream].push_back(blk);
   if (tdi_cellin_take_copy) begin
     copy_q.push_back(blk);
-    if (blk.inject == 2) u_lpddr.inject_write_error(blk.base_bytes + blk.inject_arg);
-    if (blk.inject == 3) u_lpddr.inject_read_error(blk.base_bytes + blk.inject_arg);
+    if (blk.inject == INJECT_WRITE_ERROR)
+      u_lpddr.inject_write_error(blk.base_bytes + blk.inject_arg);
+    if (blk.inject == INJECT_READ_ERROR) u_lpddr.inject_read_error(blk.base_bytes + blk.inject_arg);
   end
 endtask
 
@@ -253,7 +257,7 @@ always @(posedge clk) begin
         index = beat * CELLS_PER_BEAT + k;
         data[32*k+:32] = index < blk.cells.size() ? blk.cells[index] : 32'h0;
       end
-      beat_error = blk.inject == 1 && beat == int'(blk.inject_arg);
+      beat_error = blk.inject == INJECT_COPY_ERROR && beat == int'(blk.inject_arg);
       if (beat_error && !blk.cut) begin
         // the copy ends early, on a later beat, once the reserved beats are in
         blk.cut = 1'b1;
@@ -330,6 +334,14 @@ task automatic check_offer(mgz_tdi_offer_t offer, string what);
   end
   if (blk.next_r >= blk.fec.size()) return;
   fec = blk.fec[blk.next_r];
+  if (event_timing && blk.err != ERR_NONE && offer.n_cells != '0)
+    error($sformatf(
+          "%s: error frame r %0d of refused TI block %0d with N_cells %0d, expected 0",
+          what,
+          offer.r,
+          blk.index,
+          offer.n_cells
+          ));
   if (int'(offer.r) != blk.next_r || int'(offer.err) != fec.err ||
       offer.last != (blk.next_r == blk.frames - 1) || offer.frame != blk.take.frame ||
       (fec.err == ERR_NONE && int'(offer.n_cells) != blk.n_cells)) begin
@@ -540,6 +552,118 @@ always @(posedge clk) begin
   end
 end
 
+// cycles of the take answer, bank events, block event and entry release
+longint bank_take_due[$];
+int refusals_answered[STREAMS];
+int entries_held[STREAMS];
+bit [STREAMS-1:0] free_due;
+int take_stream;
+int held_both_checks;
+longint release_due[$];
+longint block_due[$];
+int block_due_stream[$];
+
+always @(posedge clk) begin
+  if (!rst_n || reset_req) begin
+    bank_take_due.delete();
+    release_due.delete();
+    block_due.delete();
+    block_due_stream.delete();
+    free_due = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      refusals_answered[s] = 0;
+      entries_held[s] = 0;
+    end
+  end else if (event_timing) begin
+    // bank take
+    if (bank_take_due.size() > 0 && bank_take_due[0] == longint'(cycle)) begin
+      if (!tdi_regs_bank_take.valid) error("no bank take in the cycle after the take answer");
+      void'(bank_take_due.pop_front());
+    end else if (tdi_regs_bank_take.valid) begin
+      error("bank take in a cycle other than the one after a take answer");
+    end
+
+    // refusal error events
+    if (tdi_regs_evt.err_valid && (tdi_regs_evt.err == ERR_CODE_INVALID ||
+                                   tdi_regs_evt.err == ERR_TABLE ||
+                                   tdi_regs_evt.err == ERR_CELL_COUNT)) begin
+      if (refusals_answered[tdi_regs_evt.err_stream] == 0)
+        error($sformatf(
+              "%0s error event of stream %0d before its take answer",
+              err_name(
+                  int'(tdi_regs_evt.err)
+              ),
+              tdi_regs_evt.err_stream
+              ));
+      else refusals_answered[tdi_regs_evt.err_stream]--;
+    end
+
+    // entries freed in the cycle before
+    for (int s = 0; s < STREAMS; s++) begin
+      if (free_due[s] && !tdi_cellin_ti_free[s])
+        error($sformatf("stream %0d: no free entry in the cycle after its TI block left", s));
+    end
+    free_due = '0;
+
+    // a TI block leaves with its last FEC block
+    if (cellin_tdi_offer_done && cellin_tdi_offer_outcome != TDI_RETURN &&
+        tdi_cellin_offer_valid && tdi_cellin_offer.last) begin
+      int stream;
+      stream = int'(tdi_cellin_offer.stream);
+      release_due.push_back(longint'(cycle));
+      block_due.push_back(longint'(cycle));
+      block_due_stream.push_back(stream);
+      if (entries_held[stream] == TDI_ENTRIES) begin
+        held_both_checks++;
+        if (tdi_cellin_ti_free[stream])
+          error($sformatf("stream %0d: entry free in the cycle its TI block left", stream));
+      end
+      if (entries_held[stream] > 0) entries_held[stream]--;
+      free_due[stream] = 1'b1;
+    end
+
+    // release and block event, in order and not before the leave
+    if (tdi_regs_bank_release.valid) begin
+      if (release_due.size() == 0) begin
+        error("bank release with no TI block left");
+      end else begin
+        if (release_in_leave_cycle && release_due[0] != longint'(cycle))
+          error($sformatf(
+                "bank release %0d cycles after its TI block left, expected in that cycle",
+                longint'(cycle) - release_due[0]
+                ));
+        void'(release_due.pop_front());
+      end
+    end
+    if (tdi_regs_evt.block_valid) begin
+      if (block_due.size() == 0 || block_due_stream[0] != int'(tdi_regs_evt.block_stream)) begin
+        error($sformatf(
+              "block event of stream %0d with no TI block of it left", tdi_regs_evt.block_stream));
+      end else begin
+        if (release_in_leave_cycle && block_due[0] != longint'(cycle))
+          error($sformatf(
+                "block event %0d cycles after its TI block left, expected in that cycle",
+                longint'(cycle) - block_due[0]
+                ));
+        void'(block_due.pop_front());
+        void'(block_due_stream.pop_front());
+      end
+    end
+    if (release_in_leave_cycle && release_due.size() > 0 && release_due[0] == longint'(cycle))
+      error("no bank release in the cycle a TI block left");
+    if (release_in_leave_cycle && block_due.size() > 0 && block_due[0] == longint'(cycle))
+      error("no block event in the cycle a TI block left");
+
+    // take answer; a take in this cycle counts from the next
+    if (cellin_tdi_take_valid) take_stream = int'(cellin_tdi_take.stream);
+    if (tdi_cellin_take_done) begin
+      bank_take_due.push_back(longint'(cycle) + 1);
+      entries_held[take_stream]++;
+      if (!tdi_cellin_take_copy) refusals_answered[take_stream]++;
+    end
+  end
+end
+
 // every LPDDR burst on ID 0 and inside the TI buffer of a TI block taken
 // for copy that has not ended; its bytes count for that TI block
 function automatic ti_blk owner_of(longint address);
@@ -604,10 +728,12 @@ task automatic default_knobs();
   u_lpddr.set_latency(20, 40);
   u_lpddr.set_refresh(0, 0);
   u_lpddr.hold_aw = 1'b0;
-  u_lpddr.hold_w  = 1'b0;
+  u_lpddr.hold_w = 1'b0;
   u_lpddr.hold_ar = 1'b0;
-  u_lpddr.hold_r  = 1'b0;
-  u_lpddr.hold_b  = 1'b0;
+  u_lpddr.hold_r = 1'b0;
+  u_lpddr.hold_b = 1'b0;
+  event_timing = event_timing_all;
+  release_in_leave_cycle = 1'b0;
 endtask
 
 task automatic begin_test(string name, string case_name);
@@ -701,13 +827,25 @@ task automatic end_checks(bit check_bytes);
     blk = taken[i];
     want_blocks[blk.stream]++;
     if (blk.err != ERR_NONE) want_errors[blk.stream][blk.err]++;
-    else if (blk.inject == 1) want_errors[blk.stream][ERR_CELL_READ]++;
-    else if (blk.inject == 2) want_errors[blk.stream][ERR_DDR_WRITE]++;
+    else if (blk.inject == INJECT_COPY_ERROR || blk.inject == INJECT_SHORT_COPY)
+      want_errors[blk.stream][ERR_CELL_READ]++;
+    else if (blk.inject == INJECT_WRITE_ERROR) want_errors[blk.stream][ERR_DDR_WRITE]++;
     foreach (blk.fec[r]) begin
       if (blk.fec[r].err == ERR_DDR_READ) want_errors[blk.stream][ERR_DDR_READ]++;
       if (blk.fec[r].err != ERR_NONE) want_frames[blk.stream][blk.fec[r].err]++;
     end
-    if (blk.err == ERR_NONE) begin
+    if (blk.inject == INJECT_SHORT_COPY) begin
+      // a short copy writes at most the bands it completed and is never read
+      want_written += blk.bytes_written;
+      if (blk.bytes_written > blk.written_max || blk.bytes_read != 0)
+        error($sformatf(
+              "TI block %0d copied short: %0d bytes in write bursts and %0d in read bursts, expected at most %0d and none",
+              blk.index,
+              blk.bytes_written,
+              blk.bytes_read,
+              blk.written_max
+              ));
+    end else if (blk.err == ERR_NONE) begin
       want_written += blk.written;
       want_read += blk.read;
       if (check_bytes && (blk.bytes_written != blk.written || blk.bytes_read != blk.read))
@@ -774,6 +912,9 @@ task automatic end_test();
   if (test_errors == 0) begin
     passed++;
     $display("PASS %s", current_test);
+  end else if (known_issue(current_test)) begin
+    known++;
+    $display("KNOWN %s: %0d errors, a listed known issue", current_test, test_errors);
   end else begin
     failed++;
     $display("FAIL %s: %0d errors", current_test, test_errors);

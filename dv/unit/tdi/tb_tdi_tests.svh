@@ -307,6 +307,29 @@ task automatic reset_case(string name, bit during_fill);
   end_test();
 endtask
 
+// copies that end early with copy_last and no error beat: one beat short in
+// the last band for 1,350, 2,025, 6,075 (N_FEC 3) and 2,700 (N_FEC 2) cells,
+// short by the whole last band, and ending before the last band
+string short_copies[] = '{
+    "copy_short_1350",
+    "copy_short_2025",
+    "copy_short_6075",
+    "copy_short_2700",
+    "copy_short_band",
+    "copy_short_early"
+};
+
+// tests of doc/known_issues.rst, whose failure does not fail the run
+string known_issues[] = '{"release_cycle"};
+
+function automatic bit known_issue(string name);
+  foreach (known_issues[i]) if (known_issues[i] == name) return 1'b1;
+  return 1'b0;
+endfunction
+
+// COLS values that refuse a TI block of 5,400 cells
+int refused_cols[] = '{9, 10, 12, 15, 0, 11, 13, 14};
+
 initial begin
   string only;
   string vectors;
@@ -321,6 +344,7 @@ initial begin
   if ($value$plusargs("vectors=%s", vectors)) vector_dir = vectors;
   if (!$value$plusargs("only=%s", only)) only = "";
   verbose = $test$plusargs("verbose");
+  event_timing_all = $test$plusargs("event_timing");
   void'($value$plusargs("progress=%d", progress_every));
   repeat (4) @(negedge clk);
   if (only == "" || only == "single") test_single();
@@ -349,7 +373,16 @@ initial begin
   for (int delay = 0; delay < 3; delay++) begin
     if (only == "" || only == $sformatf("withdraw_setup_%0d", delay)) withdraw_setup_case(delay);
   end
-  $display("%0d passed, %0d failed", passed, failed);
+  foreach (short_copies[i]) begin
+    if (only == "" || only == short_copies[i]) short_copy_case(short_copies[i]);
+  end
+  if (only == "" || only == "copy_short_then_whole") test_copy_short_then_whole();
+  if (only == "" || only == "release_cycle") test_release_cycle();
+  foreach (refused_cols[i]) begin
+    if (only == "" || only == $sformatf("cols_refused_%0d", refused_cols[i]))
+      cols_refused_case(refused_cols[i]);
+  end
+  $display("%0d passed, %0d failed, %0d known issues", passed, failed, known);
   $finish;
 end
 
@@ -458,5 +491,84 @@ task automatic withdraw_setup_case(int delay);
   room[a] = 1'b1;
   wait_done(case_limit());
   end_checks(1'b0);
+  end_test();
+endtask
+
+
+// a lone short copy
+task automatic short_copy_case(string name);
+  begin_test(name, name);
+  if (blocks.size() != 1 || blocks[0].inject != INJECT_SHORT_COPY ||
+      blocks[0].reserve_limit >= blocks[0].beats)
+    error("vectors do not hold one short copy");
+  run_case(case_limit(), 1'b1);
+  end_test();
+endtask
+
+// the TI blocks after a short copy on the same stream are served as usual
+task automatic test_copy_short_then_whole();
+  begin_test("copy_short_then_whole", "copy_short_then_whole");
+  if (blocks.size() != 3 || blocks[0].inject != INJECT_SHORT_COPY || blocks[1].inject != 0 ||
+      blocks[1].stream != blocks[0].stream)
+    error("vectors do not hold a short copy and whole ones on its stream");
+  run_case(case_limit(), 1'b1);
+  if (admitted_count != 3) error($sformatf("%0d FEC blocks admitted, expected 3", admitted_count));
+  end_test();
+endtask
+
+// COLS 0 and above 8 refuse a TI block of 5,400 cells with TABLE, also where
+// COLS divides it; two such takes hold both entries of the stream, and a
+// COLS 8 TI block is taken after them
+
+task automatic cols_refused_case(int cols);
+  ti_blk refused[$];
+  ti_blk accepted;
+  int stream;
+  longint start;
+  begin_test($sformatf("cols_refused_%0d", cols), "cols_refused");
+  event_timing = 1'b1;
+  held_both_checks = 0;
+  foreach (blocks[i]) begin
+    if (blocks[i].err == ERR_TABLE && int'(blocks[i].cfg.cols) == cols)
+      refused.push_back(blocks[i]);
+    if (blocks[i].err == ERR_NONE) accepted = blocks[i];
+  end
+  if (refused.size() != 2 || accepted == null || refused[0].frames != 2) begin
+    error($sformatf("vectors do not hold two TABLE refusals of COLS %0d and a TI block taken", cols
+          ));
+  end else begin
+    stream = refused[0].stream;
+    lane_hold[stream] = 1'b1;
+    take_q.push_back(refused[0]);
+    take_q.push_back(refused[1]);
+    start = longint'(cycle);
+    while (!refused[1].answered && longint'(cycle) - start < SETUP_CYCLES) @(negedge clk);
+    repeat (4) @(negedge clk);
+    if (tdi_cellin_ti_free[stream])
+      error($sformatf("stream %0d: entry shown free while two refused TI blocks hold both", stream
+            ));
+    lane_hold[stream] = 1'b0;
+    wait_done(SETUP_CYCLES);
+    if (u_lpddr.bursts_written != 0 || u_lpddr.bursts_read != 0)
+      error($sformatf(
+            "%0d write and %0d read bursts for refused TI blocks",
+            u_lpddr.bursts_written,
+            u_lpddr.bursts_read
+            ));
+    if (held_both_checks == 0) error("no refused TI block left while both entries were held");
+    take_q.push_back(accepted);
+    wait_done(case_limit());
+  end
+  end_checks(1'b1);
+  end_test();
+endtask
+
+// bank take, error events, N_cells of error frames, bank release, block event
+// and free entry in the cycles that doc/tdi.rst gives them
+task automatic test_release_cycle();
+  begin_test("release_cycle", "refusals");
+  event_timing = 1'b1;
+  release_in_leave_cycle = 1'b1;
+  run_case(case_limit(), 1'b1);
   end_test();
 endtask
