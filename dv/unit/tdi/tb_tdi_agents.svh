@@ -17,8 +17,6 @@ bit reset_req = 1'b1;
 longint last_progress = 0;
 bit verbose = 1'b0;
 int progress_every = 20000;
-bit event_timing = 1'b0;
-bit event_timing_all = 1'b0;
 bit release_in_leave_cycle = 1'b0;
 
 // scoreboard state
@@ -334,7 +332,7 @@ task automatic check_offer(mgz_tdi_offer_t offer, string what);
   end
   if (blk.next_r >= blk.fec.size()) return;
   fec = blk.fec[blk.next_r];
-  if (event_timing && blk.err != ERR_NONE && offer.n_cells != '0)
+  if (blk.err != ERR_NONE && offer.n_cells != '0)
     error($sformatf(
           "%s: error frame r %0d of refused TI block %0d with N_cells %0d, expected 0",
           what,
@@ -574,7 +572,7 @@ always @(posedge clk) begin
       refusals_answered[s] = 0;
       entries_held[s] = 0;
     end
-  end else if (event_timing) begin
+  end else begin
     // bank take
     if (bank_take_due.size() > 0 && bank_take_due[0] == longint'(cycle)) begin
       if (!tdi_regs_bank_take.valid) error("no bank take in the cycle after the take answer");
@@ -732,7 +730,6 @@ task automatic default_knobs();
   u_lpddr.hold_ar = 1'b0;
   u_lpddr.hold_r = 1'b0;
   u_lpddr.hold_b = 1'b0;
-  event_timing = event_timing_all;
   release_in_leave_cycle = 1'b0;
 endtask
 

@@ -344,7 +344,6 @@ initial begin
   if ($value$plusargs("vectors=%s", vectors)) vector_dir = vectors;
   if (!$value$plusargs("only=%s", only)) only = "";
   verbose = $test$plusargs("verbose");
-  event_timing_all = $test$plusargs("event_timing");
   void'($value$plusargs("progress=%d", progress_every));
   repeat (4) @(negedge clk);
   if (only == "" || only == "single") test_single();
@@ -526,7 +525,6 @@ task automatic cols_refused_case(int cols);
   int stream;
   longint start;
   begin_test($sformatf("cols_refused_%0d", cols), "cols_refused");
-  event_timing = 1'b1;
   held_both_checks = 0;
   foreach (blocks[i]) begin
     if (blocks[i].err == ERR_TABLE && int'(blocks[i].cfg.cols) == cols)
@@ -567,7 +565,6 @@ endtask
 // and free entry in the cycles that doc/tdi.rst gives them
 task automatic test_release_cycle();
   begin_test("release_cycle", "refusals");
-  event_timing = 1'b1;
   release_in_leave_cycle = 1'b1;
   run_case(case_limit(), 1'b1);
   end_test();
