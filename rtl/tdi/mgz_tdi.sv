@@ -96,7 +96,7 @@ module mgz_tdi
 
   // corner turn and band writes
   logic write_turn_job_valid;
-  mgz_tdi_shape_t write_turn_job;
+  mgz_tdi_write_job_t write_turn_job;
   logic turn_write_fail_valid;
   logic [TURN_SLOT_W-1:0] turn_write_fail_slot;
   logic turn_write_valid;

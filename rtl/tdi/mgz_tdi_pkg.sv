@@ -40,6 +40,7 @@ package mgz_tdi_pkg;
   localparam int unsigned TDI_BAND_CELLS_MAX = 8192;
   localparam int unsigned TDI_ROWS_W = TDI_CELLS_W;
   localparam int unsigned TDI_BANDS_W = $clog2(TDI_CELLS_MAX / 4 + 1);
+  localparam int unsigned TDI_BAND_BEAT_W = $clog2(TDI_BAND_CELLS_MAX / CELLS_PER_BEAT);
 
   // LPDDR bursts of four 16-byte beats
   localparam int unsigned TDI_BURST_BEATS = 4;
@@ -159,11 +160,13 @@ package mgz_tdi_pkg;
     mgz_tdi_shape_t shape;
   } mgz_tdi_fill_job_t;
 
-  // a TI block's write to its TI buffer, in take order
+  // a TI block's write to its TI buffer, in take order; final_beat is the
+  // copy beat of the last band that holds the TI block's last cell
   typedef struct packed {
     logic [STREAM_W-1:0] stream;
     logic entry;
     mgz_tdi_shape_t shape;
+    logic [TDI_BAND_BEAT_W-1:0] final_beat;
   } mgz_tdi_write_job_t;
 
   // counter events for the registers

@@ -29,6 +29,7 @@ module mgz_tdi_take
   localparam int unsigned STEP_W = $clog2(TDI_CELLS_W + 1);
   localparam int unsigned TILE_SHIFT_W = 3;
   localparam int unsigned SIZE_W = TDI_BANDS_W + TDI_PITCH_W;
+  localparam int unsigned BAND_CELLS_W = $clog2(TDI_BAND_CELLS_MAX + 1);
 
   typedef enum logic [3:0] {
     TAKE_IDLE,
@@ -68,7 +69,10 @@ module mgz_tdi_take
   logic [TILE_SHIFT_W-1:0] tile_shift_q;
   logic [TDI_BANDS_W-1:0] bands_q;
   logic [TDI_PITCH_W-1:0] pitch_q;
+  logic [TDI_TILE_W-1:0] rows_last_q;
   logic [TDI_ROWS_W-1:0] rows_q;
+  logic [BAND_CELLS_W-1:0] cells_last_q;
+  logic [TDI_BAND_BEAT_W-1:0] final_beat_q;
   logic [SIZE_W-1:0] size_q;
   logic [TDI_BURST_ADDR_W-1:0] base_q;
   logic generator_loaded_q;
@@ -187,7 +191,7 @@ module mgz_tdi_take
     end
   end
 
-  // tile height, bands and band pitch in bursts
+  // tile height, bands, band pitch in bursts and rows of the last band
   always_ff @(posedge clk) begin
     if (state_q == TAKE_SHAPE) begin
       if (n_c_q <= WIDE_NC_W'(512)) begin
@@ -195,21 +199,25 @@ module mgz_tdi_take
         tile_shift_q <= TILE_SHIFT_W'(4);
         bands_q      <= TDI_BANDS_W'((quotient_q + TDI_CELLS_W'(15)) >> 4);
         pitch_q      <= TDI_PITCH_W'(n_c_q);
+        rows_last_q  <= TDI_TILE_W'(4'(quotient_q[3:0] - 4'd1)) + TDI_TILE_W'(1);
       end else if (n_c_q <= WIDE_NC_W'(1024)) begin
         tile_q       <= TDI_TILE_W'(8);
         tile_shift_q <= TILE_SHIFT_W'(3);
         bands_q      <= TDI_BANDS_W'((quotient_q + TDI_CELLS_W'(7)) >> 3);
         pitch_q      <= TDI_PITCH_W'((n_c_q + WIDE_NC_W'(1)) >> 1);
+        rows_last_q  <= TDI_TILE_W'(3'(quotient_q[2:0] - 3'd1)) + TDI_TILE_W'(1);
       end else begin
         tile_q       <= TDI_TILE_W'(4);
         tile_shift_q <= TILE_SHIFT_W'(2);
         bands_q      <= TDI_BANDS_W'((quotient_q + TDI_CELLS_W'(3)) >> 2);
         pitch_q      <= TDI_PITCH_W'((n_c_q + WIDE_NC_W'(3)) >> 2);
+        rows_last_q  <= TDI_TILE_W'(2'(quotient_q[1:0] - 2'd1)) + TDI_TILE_W'(1);
       end
     end
     if (state_q == TAKE_SIZE) begin
       rows_q <= TDI_ROWS_W'(bands_q) << tile_shift_q;
       size_q <= SIZE_W'(bands_q * pitch_q);
+      cells_last_q <= BAND_CELLS_W'(rows_last_q) * BAND_CELLS_W'(n_c_q[TDI_NC_W-1:0]);
       base_q <= base_first_q + base_offset_q;
       generator_loaded_q <= gen_loaded;
       generator_q <= gen_words;
@@ -225,6 +233,13 @@ module mgz_tdi_take
         gen_loaded = regs_tdi_gen_valid[g];
         gen_words  = regs_tdi_gen[g];
       end
+    end
+  end
+
+  // last band's final copy beat, ceil(cells / 4) - 1
+  always_ff @(posedge clk) begin
+    if (state_q == TAKE_CHECK) begin
+      final_beat_q <= TDI_BAND_BEAT_W'((cells_last_q - 1'b1) >> 2);
     end
   end
 
@@ -291,6 +306,11 @@ module mgz_tdi_take
       };
 
   assign take_write_valid = tdi_cellin_take_copy;
-  assign take_write_job = '{stream: take_q.stream, entry: entry_q, shape: shape};
+  assign take_write_job = '{
+          stream: take_q.stream,
+          entry: entry_q,
+          shape: shape,
+          final_beat: final_beat_q
+      };
 
 endmodule

@@ -11,10 +11,10 @@ module mgz_tdi_turn
     input logic clk,
     input logic rst_n,
 
-    // TI block shapes in take order; the ring reads only the matrix fields
-    input logic           write_turn_job_valid,
+    // TI block jobs in take order; the ring reads only the matrix fields
+    input logic               write_turn_job_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input mgz_tdi_shape_t write_turn_job,
+    input mgz_tdi_write_job_t write_turn_job,
     // verilator lint_on UNUSEDSIGNAL
 
     // copy beats and their room
@@ -54,10 +54,12 @@ module mgz_tdi_turn
 
   localparam logic [TDI_ROOM_W-1:0] ROOM_FULL = TDI_ROOM_W'(TDI_TURN_BEATS);
 
-  // what the copy side keeps of a job, its last beat of a band and last band
+  // what the copy side keeps of a job: the last beat of a full band, the last
+  // band and the beat in it that ends the TI block
   typedef struct packed {
-    logic [BAND_WORDS_W-1:0] beat_last;
-    logic [TDI_BANDS_W-1:0]  band_last;
+    logic [BAND_WORDS_W-1:0]    beat_last;
+    logic [TDI_BANDS_W-1:0]     band_last;
+    logic [TDI_BAND_BEAT_W-1:0] final_beat;
   } copy_job_t;
 
   // what the read-out keeps of a job; shift is log2(B) - 2
@@ -86,6 +88,7 @@ module mgz_tdi_turn
 
   // job shapes
 
+  logic [TDI_NC_W-1:0] job_n_c;
   logic [1:0] job_shift;
   logic [BAND_WORDS_W-1:0] job_band_words;
   logic [TDI_TILE_W-1:0] job_rows_last;
@@ -93,27 +96,29 @@ module mgz_tdi_turn
   drain_job_t push_drain_job;
 
   always_comb begin
-    if (write_turn_job.tile[4]) begin
+    if (write_turn_job.shape.tile[4]) begin
       job_shift = 2'd2;
-    end else if (write_turn_job.tile[3]) begin
+    end else if (write_turn_job.shape.tile[3]) begin
       job_shift = 2'd1;
     end else begin
       job_shift = 2'd0;
     end
   end
 
-  assign job_band_words = BAND_WORDS_W'(write_turn_job.n_c) << job_shift;
-  assign job_rows_last = TDI_TILE_W'(write_turn_job.n_r) - TDI_TILE_W'(write_turn_job.rows) +
-      write_turn_job.tile;
+  assign job_n_c = write_turn_job.shape.n_c;
+  assign job_band_words = BAND_WORDS_W'(job_n_c) << job_shift;
+  assign job_rows_last = TDI_TILE_W'(write_turn_job.shape.n_r) -
+      TDI_TILE_W'(write_turn_job.shape.rows) + write_turn_job.shape.tile;
 
   assign push_copy_job = '{
           beat_last: job_band_words - 1'b1,
-          band_last: write_turn_job.bands - 1'b1
+          band_last: write_turn_job.shape.bands - 1'b1,
+          final_beat: write_turn_job.final_beat
       };
 
   assign push_drain_job = '{
-          n_c: write_turn_job.n_c,
-          n_c3: CELL_ADDR_W'(write_turn_job.n_c) + (CELL_ADDR_W'(write_turn_job.n_c) << 1),
+          n_c: job_n_c,
+          n_c3: CELL_ADDR_W'(job_n_c) + (CELL_ADDR_W'(job_n_c) << 1),
           shift: job_shift,
           rows_last: job_rows_last,
           pad: 2'(2'd0 - job_band_words[1:0]),
@@ -173,12 +178,14 @@ module mgz_tdi_turn
   assign copy_block_end = cellin_tdi_copy_valid && cellin_tdi_copy_last;
   assign copy_band_end = cellin_tdi_copy_valid &&
       (cellin_tdi_copy_last || copy_beat_q == copy_job.beat_last);
-  assign copy_short = copy_block_end && copy_band_q != copy_job.band_last;
+  assign copy_short = copy_block_end && (copy_band_q != copy_job.band_last ||
+      copy_beat_q != BAND_WORDS_W'(copy_job.final_beat));
   assign copy_job_pop = copy_block_end;
   assign push_block_end = '{end_word: copy_word_q + 1'b1, bands: copy_band_q + 1'b1};
 
-  // A last beat before the last band leaves the bands short, so the TI
-  // block is failed with the cell read error to keep the write side in step.
+  // A last beat anywhere but on the last band's final beat leaves the TI
+  // block short, so it is failed with the cell read error to keep the write
+  // side in step.
   assign turn_write_fail_valid = cellin_tdi_copy_valid && (cellin_tdi_copy_error || copy_short);
   assign turn_write_fail_slot = copy_slot_q;
 

@@ -14,9 +14,9 @@ module mgz_tdi_write
     input logic               take_write_valid,
     input mgz_tdi_write_job_t take_write_job,
 
-    // shapes for the corner turn
-    output logic           write_turn_job_valid,
-    output mgz_tdi_shape_t write_turn_job,
+    // jobs for the corner turn
+    output logic               write_turn_job_valid,
+    output mgz_tdi_write_job_t write_turn_job,
 
     // corner turn
     input  logic              turn_write_fail_valid,
@@ -107,7 +107,7 @@ module mgz_tdi_write
       };
 
   assign write_turn_job_valid = take_write_valid;
-  assign write_turn_job = take_write_job.shape;
+  assign write_turn_job = take_write_job;
 
   logic job_valid;
   burst_job_t job;
