@@ -23,6 +23,7 @@ module mgz_tdi_chk
     input logic                              cellin_tdi_copy_reserve,
     input logic          [TDI_RESERVE_W-1:0] cellin_tdi_copy_beats,
     input logic                              cellin_tdi_copy_valid,
+    input logic                              cellin_tdi_copy_error,
     input logic                              cellin_tdi_copy_last,
     input logic          [      STREAMS-1:0] pool_tdi_stream_room,
 
@@ -69,6 +70,7 @@ module mgz_tdi_chk
     input logic                              take_write_valid,
     input mgz_tdi_write_job_t                take_write_job,
     input logic               [ STREAMS-1:0] blocks_take_entry,
+    input logic                              turn_write_fail_valid,
     input logic                              write_blocks_done_valid,
     input logic               [STREAM_W-1:0] write_blocks_done_stream,
     input logic                              write_blocks_done_entry,
@@ -173,16 +175,19 @@ module mgz_tdi_chk
   logic take_pending_q;
   logic [TAKE_AGE_W-1:0] take_age_q;
   mgz_tdi_take_t take_q;
+  mgz_tdi_cfg_t take_cfg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_pending_q <= 1'b0;
       take_age_q <= '0;
       take_q <= '0;
+      take_cfg_q <= '0;
     end else if (cellin_tdi_take_valid) begin
       take_pending_q <= 1'b1;
       take_age_q <= TAKE_AGE_W'(1);
       take_q <= cellin_tdi_take;
+      take_cfg_q <= regs_tdi_cfg[STREAM_IDX_W'(cellin_tdi_take.stream)];
     end else if (tdi_cellin_take_done) begin
       take_pending_q <= 1'b0;
     end else if (take_pending_q && (take_age_q != '1)) begin
@@ -258,12 +263,14 @@ module mgz_tdi_chk
   logic take_generator_loaded;
   logic [LONG_W-1:0] take_base;
   logic [LONG_W-1:0] take_error_frames;
+  logic [LONG_W-1:0] take_final_beat;
+  logic [LONG_W-1:0] take_beats;
   /* verilator lint_on UNUSEDSIGNAL */
   mgz_frame_err_e take_err;
   mgz_tdi_shape_t take_shape;
 
   always_comb begin
-    take_cfg = regs_tdi_cfg[STREAM_IDX_W'(take_q.stream)];
+    take_cfg = take_cfg_q;
     take_n = take_q.frame.is_short ? LONG_W'(16200) : LONG_W'(64800);
     take_bits = LONG_W'(take_q.bits);
     case (take_bits)
@@ -291,7 +298,7 @@ module mgz_tdi_chk
     end else if (LONG_W'(take_q.cell_count) != take_n_fec * take_cells) begin
       take_err = ERR_CELL_COUNT;
     end else if ((take_n_fec == '0) || (take_n_fec > LONG_W'(TDI_NFEC_MAX)) || (take_cols == '0) ||
-                 (take_n_r * take_cols != take_cells) || (take_n_c > LONG_W'(TDI_NC_MAX)) ||
+                 (take_cols > LONG_W'(TDI_COLS_MAX)) || (take_n_r * take_cols != take_cells) || (take_n_c > LONG_W'(TDI_NC_MAX)) ||
                  !take_generator_loaded ||
                  (take_bands * take_pitch > LONG_W'(take_cfg.region_size))) begin
       take_err = ERR_TABLE;
@@ -299,6 +306,9 @@ module mgz_tdi_chk
       take_err = ERR_NONE;
     end
     take_error_frames = ((take_n_fec != '0) && (take_n_fec <= LONG_W'(TDI_NFEC_MAX))) ? take_n_fec : 1;
+    take_beats = ceiling(take_n_fec * take_cells, LONG_W'(CELLS_PER_BEAT));
+    take_final_beat =
+        ceiling((take_n_r - (take_bands - 1) * take_tile) * take_n_c, LONG_W'(CELLS_PER_BEAT)) - 1;
 
     take_shape.n_cells = TDI_CELLS_W'(take_cells);
     take_shape.n_d = take_width;
@@ -338,7 +348,8 @@ module mgz_tdi_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     take_write_valid |-> (take_write_job.stream == take_blocks_block.stream)
         && (take_write_job.entry == take_blocks_block.entry)
-        && (take_write_job.shape == take_blocks_block.shape));
+        && (take_write_job.shape == take_blocks_block.shape)
+        && (32'(take_write_job.final_beat) == 32'(take_final_beat)));
 
   // copies: beats only against reservations, room never overstated
   logic [OUTSTANDING_W-1:0] reserved_q;
@@ -369,6 +380,57 @@ module mgz_tdi_chk
   copy_room_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(tdi_cellin_copy_room) + 32'(reserved_q) <= TDI_TURN_BEATS);
+
+  // copies: whole exactly when the beats are the TI block's, in take order
+  localparam int unsigned COPY_SLOTS = TDI_ENTRIES * STREAMS;
+  localparam int unsigned COPY_SLOT_W = $clog2(COPY_SLOTS);
+  localparam int unsigned COPY_BEATS_W = TDI_DESC_COUNT_W;
+
+  logic [COPY_SLOTS-1:0][COPY_BEATS_W-1:0] copy_due_q;
+  logic [COPY_SLOT_W-1:0] copy_push_q;
+  logic [COPY_SLOT_W-1:0] copy_head_q;
+  logic [COPY_BEATS_W-1:0] copy_beats_q;
+  logic copy_failed_q;
+  logic copy_end;
+  logic copy_whole;
+
+  assign copy_end   = cellin_tdi_copy_valid && cellin_tdi_copy_last;
+  assign copy_whole = 32'(copy_beats_q) + 1 == 32'(copy_due_q[copy_head_q]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_due_q <= '0;
+      copy_push_q <= '0;
+      copy_head_q <= '0;
+      copy_beats_q <= '0;
+      copy_failed_q <= 1'b0;
+    end else begin
+      if (take_write_valid) begin
+        copy_due_q[copy_push_q] <= COPY_BEATS_W'(take_beats);
+        copy_push_q <= (32'(copy_push_q) == COPY_SLOTS - 1) ? '0 : copy_push_q + 1'b1;
+      end
+      if (copy_end) begin
+        copy_head_q   <= (32'(copy_head_q) == COPY_SLOTS - 1) ? '0 : copy_head_q + 1'b1;
+        copy_beats_q  <= '0;
+        copy_failed_q <= 1'b0;
+      end else if (cellin_tdi_copy_valid) begin
+        copy_beats_q  <= copy_beats_q + 1'b1;
+        copy_failed_q <= copy_failed_q || turn_write_fail_valid;
+      end
+    end
+  end
+
+  copy_error_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cellin_tdi_copy_valid && cellin_tdi_copy_error |-> turn_write_fail_valid);
+
+  copy_whole_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_end && !copy_failed_q && !turn_write_fail_valid |-> copy_whole);
+
+  copy_short_fails :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_end && !copy_whole |-> copy_failed_q || turn_write_fail_valid);
 
   // FEC buffers: a fill writes only its own buffer while its job runs, and
   // never one whose read-out window is open
@@ -559,6 +621,7 @@ bind mgz_tdi mgz_tdi_chk #(
     .cellin_tdi_copy_reserve   (cellin_tdi_copy_reserve),
     .cellin_tdi_copy_beats     (cellin_tdi_copy_beats),
     .cellin_tdi_copy_valid     (cellin_tdi_copy_valid),
+    .cellin_tdi_copy_error     (cellin_tdi_copy_error),
     .cellin_tdi_copy_last      (cellin_tdi_copy_last),
     .pool_tdi_stream_room      (pool_tdi_stream_room),
     .tdi_cellin_offer_valid    (tdi_cellin_offer_valid),
@@ -601,6 +664,7 @@ bind mgz_tdi mgz_tdi_chk #(
     .take_write_valid          (take_write_valid),
     .take_write_job            (take_write_job),
     .blocks_take_entry         (blocks_take_entry),
+    .turn_write_fail_valid     (turn_write_fail_valid),
     .write_blocks_done_valid   (write_blocks_done_valid),
     .write_blocks_done_stream  (write_blocks_done_stream),
     .write_blocks_done_entry   (write_blocks_done_entry),
