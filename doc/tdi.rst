@@ -116,8 +116,10 @@ cycle. Every reserved beat is delivered once, with no ready:
 block has ``cellin_tdi_copy_last`` and may hold fewer cells. A beat with
 ``cellin_tdi_copy_error`` fails the TI block with CELL_READ. The cell input
 may end such a copy early, with ``cellin_tdi_copy_last`` on a later beat, but
-still delivers every beat it reserved. A copy whose last beat comes before
-the TI block's last cell without an error beat also fails it with CELL_READ.
+still delivers every beat it reserved. A whole copy has
+ceil(N_FEC x N_cells / 4) beats, ceil(r x N_c / 4) of them in the last band,
+which holds r = N_r - (bands - 1) B rows. A copy with no error beat that ends
+on any other beat also fails the TI block with CELL_READ.
 
 The write side takes up to four cells a cycle into a corner-turn ring of
 16,384 cells, in whole bands, and writes each complete band to LPDDR in tile
