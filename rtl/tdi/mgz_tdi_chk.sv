@@ -298,8 +298,8 @@ module mgz_tdi_chk
     end else if (LONG_W'(take_q.cell_count) != take_n_fec * take_cells) begin
       take_err = ERR_CELL_COUNT;
     end else if ((take_n_fec == '0) || (take_n_fec > LONG_W'(TDI_NFEC_MAX)) || (take_cols == '0) ||
-                 (take_cols > LONG_W'(TDI_COLS_MAX)) || (take_n_r * take_cols != take_cells) || (take_n_c > LONG_W'(TDI_NC_MAX)) ||
-                 !take_generator_loaded ||
+                 (take_cols > LONG_W'(TDI_COLS_MAX)) || (take_n_r * take_cols != take_cells) ||
+                 (take_n_c > LONG_W'(TDI_NC_MAX)) || !take_generator_loaded ||
                  (take_bands * take_pitch > LONG_W'(take_cfg.region_size))) begin
       take_err = ERR_TABLE;
     end else begin
