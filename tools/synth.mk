@@ -101,3 +101,16 @@ synth:
 		>$(SYNTH_DIR)/summary.txt || failed=1; \
 	cat $(SYNTH_DIR)/summary.txt; \
 	[ $$failed -eq 0 ]
+
+# worst ideal-clock path of each port class of a unit's netlist from its
+# synthesis run (make synth-<unit> first)
+.PHONY: $(addprefix synth-ports-,$(SYNTH_UNITS))
+$(addprefix synth-ports-,$(SYNTH_UNITS)): synth-ports-%: synth-check-platform
+	@dir=$(SYNTH_DIR)/$*; \
+	test -f $$dir/$(call synth_top,$*).v || { echo "no netlist in $$dir: run make synth-$* first"; exit 1; }; \
+	$(GATESYN) tools/synth_ports.tcl $(call synth_top,$*) $$dir/$(call synth_top,$*).v $(SYNTH_SDC) $(SYNTH_THREADS) \
+		$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) >$$dir/ports.log 2>&1 || \
+		{ echo "FAILED: see $$dir/ports.log"; exit 1; }; \
+	grep -E '^(== |Endpoint|no path)' $$dir/ports.log; \
+	n=$$(grep -cE '^(Endpoint|no path)' $$dir/ports.log); \
+	[ $$n -eq 4 ] || { echo "FAILED: $$n of 4 port classes reported in $$dir/ports.log"; exit 1; }
