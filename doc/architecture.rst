@@ -650,6 +650,72 @@ Only the cell FIFO's Gray-coded pointers and the reset states cross between
 the two domains. Both resets are asserted asynchronously and released through
 synchronizers. Their effect at the ports is in :doc:`interface`.
 
+Port budgets
+------------
+
+The large build is synthesized and laid out unit by unit, so the constraints
+(``syn/mgz.sdc``) split each cycle between the units at every port. A port
+between two units is named after its source and sink, and its signal must
+arrive at the sink by a share of the 2,222 ps core cycle. The share is 50%
+unless ``syn/mgz.sdc`` lists the connection, by name or by prefix, with its
+own share and reason. The sink takes the share as its input delay and the
+source takes the rest of the cycle as its output delay. A path from a
+register of one unit to a register of another therefore has one period in
+all, also when it passes through a unit without a register. That unit has
+the difference between its output's share and its input's share, which is
+positive for every such path.
+
+For hold, every source keeps its outputs stable for 1% of the cycle (22 ps)
+after the clock edge, and every sink counts on exactly that. A flop's
+clock-to-output at the fast corner is at least 32 ps, so a registered output
+meets it without buffers. The block's own ports (AXI4, AXI4-Lite, the
+satellite stream and the interrupts) keep 30% of the cycle for the far side
+and 5% for hold. The synthesis runs count port delays from a virtual clock
+at the registers and the layout runs from the clock pin of one of the unit's
+registers, with the same shares.
+
+These paths pass through a unit without a register:
+
+======  ============================================  =======================================  ======
+unit    inputs                                        output                                   budget
+======  ============================================  =======================================  ======
+regs    ``cellin_regs_code_slot``                     ``regs_cellin_code_hdr``                 45%
+regs    ``cellin_regs_code_slot``                     ``regs_cellin_code_bank``                15%
+regs    ``cellin_regs_table_set``                     ``regs_cellin_table_bank``               15%
+regs    ``cellin_regs_modcod``                        ``regs_cellin_modcod_entry``             45%
+regs    ``s_axil_awvalid``, ``s_axil_wvalid``,        ``s_axil_awready``, ``s_axil_wready``,   40%
+        ``s_axil_arvalid``                            ``s_axil_arready``
+cellin  ``regs_cellin_code_bank``,                    ``cellin_pool_alloc_valid``              15%
+        ``regs_cellin_table_bank``
+cellin  ``regs_all_global_cfg``,                      ``cellin_pool_alloc_valid``              40%
+        ``regs_all_stream_cfg``
+cellin  ``regs_all_stream_cfg``                       ``cellin_pool_alloc_req``                30%
+cellin  ``regs_cellin_table_bank``                    ``cellin_regs_tbl_rd_addr``              30%
+cellin  ``pool_cellin_alloc_rsp_valid``,              ``cellin_regs_bank_admit``               20%
+        ``pool_cellin_alloc_rsp``
+cellin  ``pool_cellin_alloc_rsp_valid``,              ``cellin_regs_evt``                      35%
+        ``pool_cellin_alloc_rsp``
+cellin  ``m_axi_rvalid``, ``m_axi_rid``,              ``cellin_regs_err``                      20%
+        ``m_axi_rresp``, ``m_axi_rlast``
+demap   ``cellin_demap_beat``                         ``demap_cellin_ready``                   10%
+pool    ``regs_pool_rb_valid``,                       ``pool_regs_rb_ready``                   45%
+        ``regs_pool_rb_req``
+pool    ``seq_pool_ft_valid``, ``seq_pool_ft_read``,  ``pool_regs_rb_ready``                   35%
+        ``seq_pool_ft_subslot``
+pool    ``bch_pool_hd_rd_valid``                      ``pool_regs_rb_ready``                   20%
+pool    ``out_pool_pop_stream``                       ``pool_out_head``                        55%
+seq     ``pool_seq_valid``, ``pool_seq_frame``,       ``seq_regs_desc_rd_valid``               30%
+        ``pool_seq_slot_free``
+seq     ``ldpc_seq_wb_valid``, ``ldpc_seq_wb``        ``seq_regs_desc_rd_valid``               35%
+ldpc    ``seq_ldpc_squash``                           ``ldpc_seq_wb_valid``, ``ldpc_seq_wb``,  15%
+                                                      ``ldpc_pool_hd_valid``
+======  ============================================  =======================================  ======
+
+The demapper's path from the offered beat to its ready is removed by the RTL
+change that makes its ready flags depend on its own state only. Its shares
+stay, and then leave the cell input 35% of the cycle to pick among those
+flags by its own beat's kind.
+
 Memories
 --------
 
