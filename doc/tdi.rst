@@ -102,9 +102,9 @@ stream's two TI buffer entries and records its code and table banks, its
 generator words and the stream's COLS, region base and region size as read at
 the take. It counts in its banks' in-flight counts from
 ``tdi_regs_bank_take``, in the cycle after ``tdi_cellin_take_done``, until it
-leaves with the ADMIT or LEAVE outcome of its last FEC block. In that cycle
-``tdi_regs_bank_release`` and its block event are given, and its TI buffer
-entry is free from the next cycle. A stream's entries are used in turn.
+leaves with the ADMIT or LEAVE outcome of its last FEC block. Its TI buffer
+entry is free from the next cycle, in which ``tdi_regs_bank_release`` and its
+block event are given. A stream's entries are used in turn.
 
 Copy
 ----

@@ -202,7 +202,6 @@ module tb_tdi #(
   int unsigned seed = 1;
   int passed = 0;
   int failed = 0;
-  int known = 0;
   int test_errors = 0;
   string current_test = "";
   string vector_dir = "vectors";

@@ -17,7 +17,7 @@ bit reset_req = 1'b1;
 longint last_progress = 0;
 bit verbose = 1'b0;
 int progress_every = 20000;
-bit release_in_leave_cycle = 1'b0;
+bit release_exact = 1'b0;
 
 // scoreboard state
 ti_blk take_q[$];
@@ -608,8 +608,8 @@ always @(posedge clk) begin
         tdi_cellin_offer_valid && tdi_cellin_offer.last) begin
       int stream;
       stream = int'(tdi_cellin_offer.stream);
-      release_due.push_back(longint'(cycle));
-      block_due.push_back(longint'(cycle));
+      release_due.push_back(longint'(cycle) + 1);
+      block_due.push_back(longint'(cycle) + 1);
       block_due_stream.push_back(stream);
       if (entries_held[stream] == TDI_ENTRIES) begin
         held_both_checks++;
@@ -620,15 +620,15 @@ always @(posedge clk) begin
       free_due[stream] = 1'b1;
     end
 
-    // release and block event, in order and not before the leave
+    // release and block event, in order and due in the cycle after the leave
     if (tdi_regs_bank_release.valid) begin
       if (release_due.size() == 0) begin
         error("bank release with no TI block left");
       end else begin
-        if (release_in_leave_cycle && release_due[0] != longint'(cycle))
+        if (release_exact && release_due[0] != longint'(cycle))
           error($sformatf(
-                "bank release %0d cycles after its TI block left, expected in that cycle",
-                longint'(cycle) - release_due[0]
+                "bank release %0d cycles after its TI block left, expected 1",
+                longint'(cycle) - release_due[0] + 1
                 ));
         void'(release_due.pop_front());
       end
@@ -638,19 +638,19 @@ always @(posedge clk) begin
         error($sformatf(
               "block event of stream %0d with no TI block of it left", tdi_regs_evt.block_stream));
       end else begin
-        if (release_in_leave_cycle && block_due[0] != longint'(cycle))
+        if (release_exact && block_due[0] != longint'(cycle))
           error($sformatf(
-                "block event %0d cycles after its TI block left, expected in that cycle",
-                longint'(cycle) - block_due[0]
+                "block event %0d cycles after its TI block left, expected 1",
+                longint'(cycle) - block_due[0] + 1
                 ));
         void'(block_due.pop_front());
         void'(block_due_stream.pop_front());
       end
     end
-    if (release_in_leave_cycle && release_due.size() > 0 && release_due[0] == longint'(cycle))
-      error("no bank release in the cycle a TI block left");
-    if (release_in_leave_cycle && block_due.size() > 0 && block_due[0] == longint'(cycle))
-      error("no block event in the cycle a TI block left");
+    if (release_exact && release_due.size() > 0 && release_due[0] == longint'(cycle))
+      error("no bank release in the cycle after a TI block left");
+    if (release_exact && block_due.size() > 0 && block_due[0] == longint'(cycle))
+      error("no block event in the cycle after a TI block left");
 
     // take answer; a take in this cycle counts from the next
     if (cellin_tdi_take_valid) take_stream = int'(cellin_tdi_take.stream);
@@ -726,11 +726,11 @@ task automatic default_knobs();
   u_lpddr.set_latency(20, 40);
   u_lpddr.set_refresh(0, 0);
   u_lpddr.hold_aw = 1'b0;
-  u_lpddr.hold_w = 1'b0;
+  u_lpddr.hold_w  = 1'b0;
   u_lpddr.hold_ar = 1'b0;
-  u_lpddr.hold_r = 1'b0;
-  u_lpddr.hold_b = 1'b0;
-  release_in_leave_cycle = 1'b0;
+  u_lpddr.hold_r  = 1'b0;
+  u_lpddr.hold_b  = 1'b0;
+  release_exact   = 1'b0;
 endtask
 
 task automatic begin_test(string name, string case_name);
@@ -909,9 +909,6 @@ task automatic end_test();
   if (test_errors == 0) begin
     passed++;
     $display("PASS %s", current_test);
-  end else if (known_issue(current_test)) begin
-    known++;
-    $display("KNOWN %s: %0d errors, a listed known issue", current_test, test_errors);
   end else begin
     failed++;
     $display("FAIL %s: %0d errors", current_test, test_errors);

@@ -319,14 +319,6 @@ string short_copies[] = '{
     "copy_short_early"
 };
 
-// tests of doc/known_issues.rst, whose failure does not fail the run
-string known_issues[] = '{"release_cycle"};
-
-function automatic bit known_issue(string name);
-  foreach (known_issues[i]) if (known_issues[i] == name) return 1'b1;
-  return 1'b0;
-endfunction
-
 // COLS values that refuse a TI block of 5,400 cells
 int refused_cols[] = '{9, 10, 12, 15, 0, 11, 13, 14};
 
@@ -381,7 +373,7 @@ initial begin
     if (only == "" || only == $sformatf("cols_refused_%0d", refused_cols[i]))
       cols_refused_case(refused_cols[i]);
   end
-  $display("%0d passed, %0d failed, %0d known issues", passed, failed, known);
+  $display("%0d passed, %0d failed", passed, failed);
   $finish;
 end
 
@@ -565,7 +557,7 @@ endtask
 // and free entry in the cycles that doc/tdi.rst gives them
 task automatic test_release_cycle();
   begin_test("release_cycle", "refusals");
-  release_in_leave_cycle = 1'b1;
+  release_exact = 1'b1;
   run_case(case_limit(), 1'b1);
   end_test();
 endtask

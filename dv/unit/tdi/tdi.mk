@@ -44,10 +44,9 @@ $(TDI_BUILD)/%/Vtb_tdi: $(wildcard $(TDI_RTL_LIST)) $(TDI_RTL) $(TDI_TB) $(TDI_D
 TDI_MISSING = $(if $(TDI_RTL),,$(TDI_RTL_LIST)) $(filter-out $(wildcard $(TDI_RTL) $(TDI_TB)),$(TDI_RTL) $(TDI_TB))
 
 # both builds; a build error, a missing source, a vector error or a run
-# without its closing line counts as a failure, and a listed known issue
-# is counted apart
+# without its closing line counts as a failure
 test-tdi:
-	@passed=0; failed=0; known=0; \
+	@passed=0; failed=0; \
 	if [ -n "$(strip $(TDI_MISSING))" ]; then \
 	  echo "FAIL tdi-build: missing $(strip $(TDI_MISSING))"; failed=$$((failed + 1)); \
 	elif ! $(MAKE) --no-print-directory $(TDI_VECTORS); then \
@@ -58,17 +57,16 @@ test-tdi:
 	    $(TDI_BUILD)/$$cfg/Vtb_tdi +seed=$(TDI_SEED) +vectors=$(TDI_BUILD)/vectors +verilator+rand+reset+2 \
 	      $(call cov_file,$(TDI_BUILD)/$$cfg/run.cov.dat) +verilator+seed+$(TDI_SEED) >$(TDI_BUILD)/$$cfg/run.log 2>&1; \
 	    rc=$$?; \
-	    grep -E '^(PASS|FAIL|KNOWN)|^  ' $(TDI_BUILD)/$$cfg/run.log \
-	      | sed -E "s/^(PASS|FAIL|KNOWN) ([^ :]+)/\1 \2-$$cfg/"; \
+	    grep -E '^(PASS|FAIL)|^  ' $(TDI_BUILD)/$$cfg/run.log \
+	      | sed -E "s/^(PASS|FAIL) ([^ :]+)/\1 \2-$$cfg/"; \
 	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(TDI_BUILD)/$$cfg/run.log | tail -n 1); \
 	    p=$$(sed -nE 's/^([0-9]+) passed, ([0-9]+) failed.*/\1/p' <<<"$$line"); \
 	    f=$$(sed -nE 's/^([0-9]+) passed, ([0-9]+) failed.*/\2/p' <<<"$$line"); \
-	    k=$$(sed -nE 's/^[0-9]+ passed, [0-9]+ failed, ([0-9]+) known.*/\1/p' <<<"$$line"); \
 	    if [ -z "$$p" ]; then \
 	      echo "FAIL tdi-$$cfg: no result line (exit $$rc)"; tail -n 20 $(TDI_BUILD)/$$cfg/run.log; \
 	      failed=$$((failed + 1)); \
 	    else \
-	      passed=$$((passed + p)); failed=$$((failed + f)); known=$$((known + $${k:-0})); \
+	      passed=$$((passed + p)); failed=$$((failed + f)); \
 	      if [ $$rc -ne 0 ] && [ $$f -eq 0 ]; then echo "FAIL tdi-$$cfg: exit $$rc"; failed=$$((failed + 1)); fi; \
 	    fi; \
 	  else \
@@ -76,5 +74,5 @@ test-tdi:
 	  fi; \
 	done; \
 	fi; \
-	echo "test-tdi: $$passed passed, $$failed failed, $$known known issues"; \
+	echo "test-tdi: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
