@@ -97,7 +97,12 @@ order with a fixed read-to-write latency, so a short layer after a long one
 waits.
 
 The sequencer fetches a frame's descriptors pass by pass into a window of
-eight entries and issues from its first four. A frame's stop at its cap or
+eight entries and issues from its first four. A group's run (its first
+occurrence and its repeats) starts only when all of it is in the window,
+which is known from the descriptor behind it, from LAST_IN_LAYER on its tail,
+or, once the layer's LAST_IN_LAYER circulant has issued ahead of older
+entries, for every run left in the layer, because nothing of the layer can
+follow. A frame's stop at its cap or
 budget is decided in the cycle after the last circulant of an iteration
 issues, whatever the state of the next iteration's circulants, so the frame
 behind it starts without waiting on their groups. In a pass that is known to
