@@ -108,7 +108,8 @@ module mgz_top
 
   logic cellin_demap_valid;
   mgz_cell_beat_t cellin_demap_beat;
-  logic demap_cellin_ready;
+  logic demap_cellin_cell_room;
+  logic demap_cellin_gap_room;
 
   logic cellin_pool_alloc_valid;
   mgz_alloc_req_t cellin_pool_alloc_req;
@@ -341,18 +342,20 @@ module mgz_top
       .pool_cellin_stream_room    (pool_cellin_stream_room),
       .cellin_demap_valid         (cellin_demap_valid),
       .cellin_demap_beat          (cellin_demap_beat),
-      .demap_cellin_ready         (demap_cellin_ready)
+      .demap_cellin_cell_room     (demap_cellin_cell_room),
+      .demap_cellin_gap_room      (demap_cellin_gap_room)
   );
 
   mgz_demap u_demap (
-      .clk               (clk),
-      .rst_n             (core_rst_n),
-      .cellin_demap_valid(cellin_demap_valid),
-      .cellin_demap_beat (cellin_demap_beat),
-      .demap_cellin_ready(demap_cellin_ready),
-      .demap_bitdi_valid (demap_bitdi_valid),
-      .demap_bitdi_beat  (demap_bitdi_beat),
-      .bitdi_demap_ready (bitdi_demap_ready)
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .cellin_demap_valid    (cellin_demap_valid),
+      .cellin_demap_beat     (cellin_demap_beat),
+      .demap_cellin_cell_room(demap_cellin_cell_room),
+      .demap_cellin_gap_room (demap_cellin_gap_room),
+      .demap_bitdi_valid     (demap_bitdi_valid),
+      .demap_bitdi_beat      (demap_bitdi_beat),
+      .bitdi_demap_ready     (bitdi_demap_ready)
   );
 
   mgz_bitdi u_bitdi (

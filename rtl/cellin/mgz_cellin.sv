@@ -60,7 +60,8 @@ module mgz_cellin
     input logic [STREAMS-1:0] pool_cellin_stream_room,
     output logic cellin_demap_valid,
     output mgz_cell_beat_t cellin_demap_beat,
-    input logic demap_cellin_ready
+    input logic demap_cellin_cell_room,
+    input logic demap_cellin_gap_room
 );
 
   // satellite side
@@ -372,14 +373,29 @@ module mgz_cellin
   logic run_active;
   logic beat_take;
 
+  // The demapper takes a header or table beat on its gap flag and any other
+  // beat on its cell flag. Each lane picks its flag from its own head, so
+  // the pick runs beside the lane selection and not behind the beat mux.
+  logic sat_out_gap;
+  logic mem_out_gap;
+  logic sat_out_room;
+  logic mem_out_room;
+  logic offered_room;
+
+  assign sat_out_gap = sat_out_beat.kind == BEAT_HDR || sat_out_beat.kind == BEAT_TBL;
+  assign mem_out_gap = mem_out_beat.kind == BEAT_HDR || mem_out_beat.kind == BEAT_TBL;
+  assign sat_out_room = sat_out_gap ? demap_cellin_gap_room : demap_cellin_cell_room;
+  assign mem_out_room = mem_out_gap ? demap_cellin_gap_room : demap_cellin_cell_room;
+
   assign run_active = run_left_q != '0;
   assign select_sat = run_active ? run_sat_q : !held_mem_q && sat_out_valid;
   assign cellin_demap_valid = run_active ? (run_sat_q ? sat_out_valid : mem_out_valid) :
       sat_out_valid || mem_out_valid;
   assign cellin_demap_beat = select_sat ? sat_out_beat : mem_out_beat;
-  assign sat_out_ready = demap_cellin_ready && select_sat;
-  assign mem_out_ready = demap_cellin_ready && !select_sat;
-  assign beat_take = cellin_demap_valid && demap_cellin_ready;
+  assign sat_out_ready = sat_out_room && select_sat;
+  assign mem_out_ready = mem_out_room && !select_sat;
+  assign offered_room = select_sat ? sat_out_room : mem_out_room;
+  assign beat_take = cellin_demap_valid && offered_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,7 +403,7 @@ module mgz_cellin
       run_left_q <= '0;
       run_sat_q  <= 1'b0;
     end else begin
-      held_mem_q <= !select_sat && mem_out_valid && !demap_cellin_ready;
+      held_mem_q <= !select_sat && mem_out_valid && !mem_out_room;
       if (beat_take && cellin_demap_beat.kind == BEAT_HDR) begin
         run_left_q <= HEADER_RUN_W'(HEADER_RUN - 1);
         run_sat_q  <= select_sat;

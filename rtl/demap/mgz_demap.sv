@@ -6,7 +6,8 @@ module mgz_demap
     input logic rst_n,
     input logic cellin_demap_valid,
     input mgz_cell_beat_t cellin_demap_beat,
-    output logic demap_cellin_ready,
+    output logic demap_cellin_cell_room,
+    output logic demap_cellin_gap_room,
     output logic demap_bitdi_valid,
     output mgz_llr_beat_t demap_bitdi_beat,
     input logic bitdi_demap_ready
@@ -105,11 +106,19 @@ module mgz_demap
   // deinterleaver stalls leaves one more beat in the queue. Header and table
   // beats therefore wait until the queue has caught up, so the backlog is
   // given back between frames, and cells are taken while there is room.
+  // Both flags come from flops, and the beat's kind picks between them here
+  // and in the cell input alike, so that no path runs from the offered beat
+  // back to the cell input.
+  logic cell_room_q;
+  logic gap_room_q;
   logic input_gap_beat;
+  // the handshake's ready, also read by the top-level performance monitor
+  logic demap_cellin_ready;
 
+  assign demap_cellin_cell_room = cell_room_q;
+  assign demap_cellin_gap_room = gap_room_q;
   assign input_gap_beat = cellin_demap_beat.kind == BEAT_HDR || cellin_demap_beat.kind == BEAT_TBL;
-  assign demap_cellin_ready = input_gap_beat ? occupancy_q < QUEUE_COUNT_W'(GAP_LIMIT) :
-      occupancy_q < QUEUE_COUNT_W'(QUEUE_DEPTH);
+  assign demap_cellin_ready = input_gap_beat ? gap_room_q : cell_room_q;
   assign accept = cellin_demap_valid && demap_cellin_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -515,6 +524,38 @@ module mgz_demap
       occupancy_q <= '0;
     end else if (accept != queue_pop) begin
       occupancy_q <= accept ? QUEUE_COUNT_W'(occupancy_q + 1'b1) : QUEUE_COUNT_W'(occupancy_q - 1'b1);
+    end
+  end
+
+  // Room flags of the next occupancy. The three comparisons use the present
+  // count alone, so the late accept and pop only pick one of them.
+  logic cell_room_up;
+  logic cell_room_same;
+  logic cell_room_down;
+  logic gap_room_up;
+  logic gap_room_same;
+  logic gap_room_down;
+
+  assign cell_room_up = occupancy_q < QUEUE_COUNT_W'(QUEUE_DEPTH - 1);
+  assign cell_room_same = occupancy_q < QUEUE_COUNT_W'(QUEUE_DEPTH);
+  assign cell_room_down = occupancy_q <= QUEUE_COUNT_W'(QUEUE_DEPTH);
+  assign gap_room_up = occupancy_q < QUEUE_COUNT_W'(GAP_LIMIT - 1);
+  assign gap_room_same = occupancy_q < QUEUE_COUNT_W'(GAP_LIMIT);
+  assign gap_room_down = occupancy_q <= QUEUE_COUNT_W'(GAP_LIMIT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_room_q <= 1'b1;
+      gap_room_q  <= 1'b1;
+    end else if (accept && !queue_pop) begin
+      cell_room_q <= cell_room_up;
+      gap_room_q  <= gap_room_up;
+    end else if (!accept && queue_pop) begin
+      cell_room_q <= cell_room_down;
+      gap_room_q  <= gap_room_down;
+    end else begin
+      cell_room_q <= cell_room_same;
+      gap_room_q  <= gap_room_same;
     end
   end
 
