@@ -40,7 +40,10 @@ module mgz_cellin_chk
 
     input logic           cellin_demap_valid,
     input mgz_cell_beat_t cellin_demap_beat,
-    input logic           demap_cellin_ready,
+    input logic           demap_cellin_cell_room,
+    input logic           demap_cellin_gap_room,
+    input logic           sat_out_pop,
+    input logic           mem_out_pop,
 
     input logic      mem_lane_take,
     input mgz_beat_e mem_lane_kind,
@@ -138,13 +141,25 @@ module mgz_cellin_chk
       cellin_pool_alloc_valid && pool_cellin_alloc_ready
   ) |-> cellin_regs_bank_admit_valid);
 
-  // demapper beats
+  // demapper beats, a header or table beat taken on the gap flag and any
+  // other beat on the cell flag
+  logic demap_take;
+
+  assign demap_take = cellin_demap_valid
+      && ((cellin_demap_beat.kind inside {BEAT_HDR, BEAT_TBL}) ? demap_cellin_gap_room
+      : demap_cellin_cell_room);
+
   demap_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cellin_demap_valid && !demap_cellin_ready |=> cellin_demap_valid
+    cellin_demap_valid && !demap_take |=> cellin_demap_valid
         && $stable(
       cellin_demap_beat
   ));
+
+  demap_pop_on_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sat_out_pop == (demap_take && cellin_demap_beat.lane == LANE_SAT)
+        && mem_out_pop == (demap_take && cellin_demap_beat.lane == LANE_MEM));
 
   // beats of a lane: HDR, TBL words 0 to 63, cells up to the last, or ABORT after the table
   typedef enum logic [1:0] {
@@ -163,7 +178,7 @@ module mgz_cellin_chk
   logic beat_in_order;
   logic lane;
 
-  assign beat_fire = cellin_demap_valid && demap_cellin_ready;
+  assign beat_fire = demap_take;
   assign beat_word = mgz_tbl_word_t'(cellin_demap_beat.payload);
   assign lane = cellin_demap_beat.lane;
 
@@ -354,7 +369,10 @@ bind mgz_cellin mgz_cellin_chk u_mgz_cellin_chk (
     .cellin_regs_bank_admit_valid(cellin_regs_bank_admit.valid),
     .cellin_demap_valid          (cellin_demap_valid),
     .cellin_demap_beat           (cellin_demap_beat),
-    .demap_cellin_ready          (demap_cellin_ready),
+    .demap_cellin_cell_room      (demap_cellin_cell_room),
+    .demap_cellin_gap_room       (demap_cellin_gap_room),
+    .sat_out_pop                 (u_sat_out.fifo_pop),
+    .mem_out_pop                 (u_mem_out.fifo_pop),
     .mem_lane_take               (u_mem_out.lane_take),
     .mem_lane_kind               (mem_push_kind),
     .mem_lane_last               (mem_push_last),

@@ -9,7 +9,9 @@ module mgz_demap_chk
     input logic rst_n,
     input logic cellin_demap_valid,
     input mgz_cell_beat_t cellin_demap_beat,
-    input logic demap_cellin_ready,
+    input logic demap_cellin_cell_room,
+    input logic demap_cellin_gap_room,
+    input logic input_accept,
     input logic demap_bitdi_valid,
     input mgz_llr_beat_t demap_bitdi_beat,
     input logic bitdi_demap_ready,
@@ -23,8 +25,13 @@ module mgz_demap_chk
     input logic rotated_valid
 );
 
+  // a header or table beat is taken on the gap flag, any other beat on the
+  // cell flag
+  logic gap_beat;
   logic accept;
-  assign accept = cellin_demap_valid && demap_cellin_ready;
+
+  assign gap_beat = cellin_demap_beat.kind inside {BEAT_HDR, BEAT_TBL};
+  assign accept = cellin_demap_valid && (gap_beat ? demap_cellin_gap_room : demap_cellin_cell_room);
 
   // cycles since reset, up to the pipeline depth, so that a beat accepted
   // before a reset is never looked for after it
@@ -95,10 +102,32 @@ module mgz_demap_chk
 
   // input handshake as seen from the cell input unit
   assert property (@(posedge clk) disable iff (!rst_n)
-    cellin_demap_valid && !demap_cellin_ready |=> cellin_demap_valid && $stable(
+    cellin_demap_valid && !accept |=> cellin_demap_valid && $stable(
       cellin_demap_beat
   ))
   else $error("cell beat withdrawn or changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) input_accept == accept)
+  else $error("demap took a beat against the flag of its kind");
+
+  // the flags follow the credit count
+  assert property (@(posedge clk) disable iff (!rst_n)
+    demap_cellin_cell_room == (occupancy < QUEUE_COUNT_W'(QUEUE_DEPTH)))
+  else $error("demap cell flag differs from its credit count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    demap_cellin_gap_room == (occupancy <= QUEUE_COUNT_W'(STAGES + 1)))
+  else $error("demap gap flag differs from its credit count");
+
+  // never a cell into a full queue, never a header or table beat on a low
+  // gap flag
+  assert property (@(posedge clk) disable iff (!rst_n)
+    input_accept && !gap_beat |-> occupancy < QUEUE_COUNT_W'(QUEUE_DEPTH))
+  else $error("demap took a cell with its queue full");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    input_accept && gap_beat |-> demap_cellin_gap_room)
+  else $error("demap took a header or table beat with its gap flag low");
 
   // credit accounting: the queue never overflows and never holds more than was credited
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -115,8 +144,7 @@ module mgz_demap_chk
   // a header or table beat enters only behind no more beats than one a cycle
   // keeps in the pipeline and the queue
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept && cellin_demap_beat.kind inside {BEAT_HDR, BEAT_TBL} |->
-        occupancy <= QUEUE_COUNT_W'(STAGES + 1))
+    input_accept && gap_beat |-> occupancy <= QUEUE_COUNT_W'(STAGES + 1))
   else $error("demap took a header or table beat behind a backlog");
 
   // the demapper keeps beat kinds and order
@@ -133,20 +161,22 @@ bind mgz_demap mgz_demap_chk #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .STAGES     (STAGES)
 ) u_demap_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .cellin_demap_valid(cellin_demap_valid),
-    .cellin_demap_beat (cellin_demap_beat),
-    .demap_cellin_ready(demap_cellin_ready),
-    .demap_bitdi_valid (demap_bitdi_valid),
-    .demap_bitdi_beat  (demap_bitdi_beat),
-    .bitdi_demap_ready (bitdi_demap_ready),
-    .queue_push        (valid_q[ST_OUT]),
-    .queue_push_beat   (queue_push_beat),
-    .queue_count       (queue_count),
-    .occupancy         (occupancy_q),
-    .raw_valid         (valid_q[ST_RAW-1]),
-    .raw_kind          (tag_q[ST_RAW-1].kind),
-    .raw_rotated       (cfg_q[ST_RAW-1].rotated),
-    .rotated_valid     (rotated_valid_s10)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cellin_demap_valid    (cellin_demap_valid),
+    .cellin_demap_beat     (cellin_demap_beat),
+    .demap_cellin_cell_room(demap_cellin_cell_room),
+    .demap_cellin_gap_room (demap_cellin_gap_room),
+    .input_accept          (accept),
+    .demap_bitdi_valid     (demap_bitdi_valid),
+    .demap_bitdi_beat      (demap_bitdi_beat),
+    .bitdi_demap_ready     (bitdi_demap_ready),
+    .queue_push            (valid_q[ST_OUT]),
+    .queue_push_beat       (queue_push_beat),
+    .queue_count           (queue_count),
+    .occupancy             (occupancy_q),
+    .raw_valid             (valid_q[ST_RAW-1]),
+    .raw_kind              (tag_q[ST_RAW-1].kind),
+    .raw_rotated           (cfg_q[ST_RAW-1].rotated),
+    .rotated_valid         (rotated_valid_s10)
 );
