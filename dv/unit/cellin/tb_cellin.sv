@@ -102,7 +102,9 @@ module tb_cellin #(
   logic [STREAMS-1:0] stream_room;
   logic demap_valid;
   mgz_cell_beat_t demap_beat;
-  logic demap_ready;
+  logic demap_cell_room;
+  logic demap_gap_room;
+  logic demap_take;
 
   mgz_cellin #(
       .STREAMS(STREAMS),
@@ -159,7 +161,8 @@ module tb_cellin #(
       .pool_cellin_stream_room    (stream_room),
       .cellin_demap_valid         (demap_valid),
       .cellin_demap_beat          (demap_beat),
-      .demap_cellin_ready         (demap_ready)
+      .demap_cellin_cell_room     (demap_cell_room),
+      .demap_cellin_gap_room      (demap_gap_room)
   );
 
   longint unsigned cycle = 0;
@@ -294,12 +297,20 @@ module tb_cellin #(
   mgz_cell_beat_t beats[2][$];
   longint unsigned beat_cycles[2][$];
 
+  // the two flags are drawn apart, so that a beat of one kind waits while
+  // the other kind would be taken; a header or table beat goes on the gap
+  // flag, any other beat on the cell flag
   always @(posedge clk) begin
-    demap_ready <= ($urandom % 100) < demap_ready_percent;
+    demap_cell_room <= ($urandom % 100) < demap_ready_percent;
+    demap_gap_room  <= ($urandom % 100) < demap_ready_percent;
   end
 
+  assign demap_take = demap_valid
+      && ((demap_beat.kind == BEAT_HDR || demap_beat.kind == BEAT_TBL) ? demap_gap_room
+      : demap_cell_room);
+
   always @(posedge clk) begin
-    if (rst_n && demap_valid && demap_ready) begin
+    if (rst_n && demap_take) begin
       beats[demap_beat.lane].push_back(demap_beat);
       beat_cycles[demap_beat.lane].push_back(cycle);
     end

@@ -1180,10 +1180,11 @@ initial begin
   rst_n_raw = 1'b0;
   sat_rst_n_raw = 1'b0;
   configure();
-  demap_ready   = 1'b0;
-  alloc_ready   = 1'b0;
+  demap_cell_room = 1'b0;
+  demap_gap_room = 1'b0;
+  alloc_ready = 1'b0;
   m_axi_arready = 1'b0;
-  m_axi_rvalid  = 1'b0;
+  m_axi_rvalid = 1'b0;
   repeat (4) @(posedge sat_clk);
   rst_n_raw = 1'b1;
   sat_rst_n_raw = 1'b1;

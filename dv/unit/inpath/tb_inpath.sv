@@ -16,7 +16,9 @@ module tb_inpath;
   logic rst_n;
   logic cellin_demap_valid;
   mgz_cell_beat_t cellin_demap_beat;
-  logic demap_cellin_ready;
+  logic demap_cellin_cell_room;
+  logic demap_cellin_gap_room;
+  logic beat_taken;
   logic demap_bitdi_valid;
   mgz_llr_beat_t demap_bitdi_beat;
   logic bitdi_demap_ready;
@@ -27,14 +29,15 @@ module tb_inpath;
   mgz_err_t bitdi_regs_err;
 
   mgz_demap u_demap (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cellin_demap_valid(cellin_demap_valid),
-      .cellin_demap_beat (cellin_demap_beat),
-      .demap_cellin_ready(demap_cellin_ready),
-      .demap_bitdi_valid (demap_bitdi_valid),
-      .demap_bitdi_beat  (demap_bitdi_beat),
-      .bitdi_demap_ready (bitdi_demap_ready)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cellin_demap_valid    (cellin_demap_valid),
+      .cellin_demap_beat     (cellin_demap_beat),
+      .demap_cellin_cell_room(demap_cellin_cell_room),
+      .demap_cellin_gap_room (demap_cellin_gap_room),
+      .demap_bitdi_valid     (demap_bitdi_valid),
+      .demap_bitdi_beat      (demap_bitdi_beat),
+      .bitdi_demap_ready     (bitdi_demap_ready)
   );
 
   mgz_bitdi u_bitdi (
@@ -230,6 +233,11 @@ module tb_inpath;
     reset_done = 1'b1;
   endtask
 
+  // the cell input's rule: a header or table beat goes on the gap flag, any
+  // other beat on the cell flag
+  assign beat_taken = cellin_demap_valid && ((cellin_demap_beat.kind == BEAT_HDR
+      || cellin_demap_beat.kind == BEAT_TBL) ? demap_cellin_gap_room : demap_cellin_cell_room);
+
   // cell input driver with random gaps, and fixed gaps before chosen beats
   int beat_index;
   int gap_left;
@@ -239,10 +247,10 @@ module tb_inpath;
     if (!drive_enable) begin
       cellin_demap_valid <= 1'b0;
     end else begin
-      if (rst_n && cellin_demap_valid && !demap_cellin_ready && cellin_demap_beat.kind == BEAT_CELL) begin
+      if (rst_n && cellin_demap_valid && !beat_taken && cellin_demap_beat.kind == BEAT_CELL) begin
         stalled_cells++;
       end
-      if (!cellin_demap_valid || demap_cellin_ready || !rst_n) begin
+      if (!cellin_demap_valid || beat_taken || !rst_n) begin
         if (beat_index < drive_limit && gap_before.exists(
                 beat_index
             ) && gap_done != beat_index + 1) begin
@@ -371,7 +379,7 @@ module tb_inpath;
 
   // demapper input order, kept to check that the lanes leave in it
   always @(posedge clk) begin
-    if (rst_n && cellin_demap_valid && demap_cellin_ready) begin
+    if (rst_n && beat_taken) begin
       lane_order.push_back(cellin_demap_beat.lane);
     end
   end
