@@ -135,6 +135,28 @@ column-row frame before it on the same lane leaves the column delay line,
 and meanwhile takes one more beat and refuses the next. Those two beats are
 therefore table words of the same frame and never a cell of the other lane.
 
+Demapper port
+~~~~~~~~~~~~~
+
+The demapper has no ready output. It gives two flags, each driven by a flop,
+and a beat is taken in a cycle in which the flag of its kind is set: a header
+or table beat on the gap flag, a cell or abort beat on the cell flag. The
+cell input picks the flag for the head of each lane and pops that lane by
+the same rule that the demapper accepts by, so no path runs from the offered
+beat back into the cell input. A beat that is not taken stays offered
+unchanged. The flags follow the demapper's credit count as given in
+`Cells refused inside a frame`_.
+
+==========================  ==========  =========================================
+signal                      direction   meaning
+==========================  ==========  =========================================
+``cellin_demap_valid``      to demap    a beat is offered
+``cellin_demap_beat``       to demap    lane, kind, last flag and payload
+``demap_cellin_cell_room``  to cellin   a cell or abort beat is taken when offered
+``demap_cellin_gap_room``   to cellin   a header or table beat is taken when
+                                        offered
+==========================  ==========  =========================================
+
 Rotated frames
 ~~~~~~~~~~~~~~
 
@@ -503,7 +525,8 @@ Cells refused inside a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The demapper takes a header or table beat only while at most 20 beats are in
-its pipeline and queue, and a cell while fewer than 36 are. With a beat
+its pipeline and queue, and a cell while fewer than 36 are. These are the gap and cell
+flags of its input port, registered from the next cycle's count. With a beat
 arriving every cycle, each cycle in which the bit deinterleaver stalls its
 input leaves one more beat there, so from the last header or table beat
 taken, 15 stall cycles refuse the next cell of either lane. The stall is
