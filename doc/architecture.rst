@@ -725,7 +725,6 @@ cellin  ``pool_cellin_alloc_rsp_valid``,              ``cellin_regs_evt``       
         ``pool_cellin_alloc_rsp``
 cellin  ``m_axi_rvalid``, ``m_axi_rid``,              ``cellin_regs_err``                      20%
         ``m_axi_rresp``, ``m_axi_rlast``
-demap   ``cellin_demap_beat``                         ``demap_cellin_ready``                   10%
 pool    ``regs_pool_rb_valid``,                       ``pool_regs_rb_ready``                   45%
         ``regs_pool_rb_req``
 pool    ``seq_pool_ft_valid``, ``seq_pool_ft_read``,  ``pool_regs_rb_ready``                   35%
@@ -739,10 +738,9 @@ ldpc    ``seq_ldpc_squash``                           ``ldpc_seq_wb_valid``, ``l
                                                       ``ldpc_pool_hd_valid``
 ======  ============================================  =======================================  ======
 
-The demapper's path from the offered beat to its ready is removed by the RTL
-change that makes its ready flags depend on its own state only. Its shares
-stay, and then leave the cell input 35% of the cycle to pick among those
-flags by its own beat's kind.
+The demapper has no such path, because its two room flags are flops (see
+Demapper port), so the cell input has the 80% left after them for its pick
+by beat kind and its lane pops.
 
 Memories
 --------

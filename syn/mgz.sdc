@@ -55,12 +55,11 @@ set arrival_exceptions {
   cellin_pool_alloc_req 0.45
     {the frame is built through stream configuration multiplexers, and the
      pool's grant and slot write take most of the cycle}
-  cellin_demap_beat 0.55
+  cellin_demap_ 0.55
     {the cell input's lane multiplexer}
-  demap_cellin_ready 0.65
-    {decoded from the offered beat's kind in the demapper; the RTL change
-     that offers ready flags from the demapper's own state removes that
-     path, and this split still leaves the cell input 35% for its pick}
+  demap_cellin_ 0.20
+    {the demapper's room flags, each a flop; the cell input picks one by its
+     own beat's kind and pops its lanes with it}
   demap_bitdi_ 0.35
     {the demapper's output queue drives them, and the bit deinterleaver
      decodes the beat}
