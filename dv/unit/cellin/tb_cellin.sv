@@ -294,6 +294,7 @@ module tb_cellin #(
 
   // demapper sink
   int demap_ready_percent = 100;
+  int demap_gap_percent = 100;
   mgz_cell_beat_t beats[2][$];
   longint unsigned beat_cycles[2][$];
 
@@ -302,7 +303,8 @@ module tb_cellin #(
   // flag, any other beat on the cell flag
   always @(posedge clk) begin
     demap_cell_room <= ($urandom % 100) < demap_ready_percent;
-    demap_gap_room  <= ($urandom % 100) < demap_ready_percent;
+    demap_gap_room <= ($urandom % 100) < (demap_gap_percent < demap_ready_percent ?
+        demap_gap_percent : demap_ready_percent);
   end
 
   assign demap_take = demap_valid

@@ -788,15 +788,23 @@ task automatic test_mem_back_to_back();
   end_test();
 endtask
 
-task automatic test_both_lanes();
+// Both lanes at once. The second run refuses header and table beats alone,
+// so that table words inside a header run wait while the other lane has
+// beats to offer.
+task automatic test_both_lanes(bit tables_refused);
   mem_frame_t frames[4];
   logic [31:0] sent[4][$];
-  begin_test("both_lanes_with_backpressure");
-  demap_ready_percent = 70;
-  rvalid_percent = 80;
-  arready_percent = 70;
-  alloc_ready_percent = 60;
-  sat_idle_percent = 10;
+  if (tables_refused) begin
+    begin_test("both_lanes_with_tables_refused");
+    demap_gap_percent = 40;
+  end else begin
+    begin_test("both_lanes_with_backpressure");
+    demap_ready_percent = 70;
+    rvalid_percent = 80;
+    arready_percent = 70;
+    alloc_ready_percent = 60;
+    sat_idle_percent = 10;
+  end
   frames[0] = make_mem_frame(0, 0, 16'h0041);
   frames[1] = make_mem_frame(1, 4, 16'h0042);
   frames[2] = make_mem_frame(2, 5, 16'h0043);
@@ -811,6 +819,7 @@ task automatic test_both_lanes();
   sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent[3]);
   wait_idle();
   demap_ready_percent = 100;
+  demap_gap_percent = 100;
   rvalid_percent = 100;
   arready_percent = 100;
   alloc_ready_percent = 100;
@@ -1214,7 +1223,8 @@ initial begin
   test_mem_frame_errors();
   test_mem_rate();
   test_mem_back_to_back();
-  test_both_lanes();
+  test_both_lanes(1'b0);
+  test_both_lanes(1'b1);
   test_mem_pause_flush();
   test_core_reset();
   test_rot_pairing();
