@@ -97,7 +97,12 @@ order with a fixed read-to-write latency, so a short layer after a long one
 waits.
 
 The sequencer fetches a frame's descriptors pass by pass into a window of
-eight entries and issues from its first four. A frame's stop at its cap or
+eight entries and issues from its first four. A group's run (its first
+occurrence and its repeats) starts only when all of it is in the window,
+which is known from the descriptor behind it, from LAST_IN_LAYER on its tail,
+or, once the layer's LAST_IN_LAYER circulant has issued ahead of older
+entries, for every run left in the layer, because nothing of the layer can
+follow. A frame's stop at its cap or
 budget is decided in the cycle after the last circulant of an iteration
 issues, whatever the state of the next iteration's circulants, so the frame
 behind it starts without waiting on their groups. In a pass that is known to
@@ -134,6 +139,28 @@ port's run counter both use. The bit deinterleaver holds a header while the
 column-row frame before it on the same lane leaves the column delay line,
 and meanwhile takes one more beat and refuses the next. Those two beats are
 therefore table words of the same frame and never a cell of the other lane.
+
+Demapper port
+~~~~~~~~~~~~~
+
+The demapper has no ready output. It gives two flags, each driven by a flop,
+and a beat is taken in a cycle in which the flag of its kind is set: a header
+or table beat on the gap flag, a cell or abort beat on the cell flag. The
+cell input picks the flag for the head of each lane and pops that lane by
+the same rule that the demapper accepts by, so no path runs from the offered
+beat back into the cell input. A beat that is not taken stays offered
+unchanged. The flags follow the demapper's credit count as given in
+`Cells refused inside a frame`_.
+
+==========================  ==========  =========================================
+signal                      direction   meaning
+==========================  ==========  =========================================
+``cellin_demap_valid``      to demap    a beat is offered
+``cellin_demap_beat``       to demap    lane, kind, last flag and payload
+``demap_cellin_cell_room``  to cellin   a cell or abort beat is taken when offered
+``demap_cellin_gap_room``   to cellin   a header or table beat is taken when
+                                        offered
+==========================  ==========  =========================================
 
 Rotated frames
 ~~~~~~~~~~~~~~
@@ -503,7 +530,8 @@ Cells refused inside a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The demapper takes a header or table beat only while at most 20 beats are in
-its pipeline and queue, and a cell while fewer than 36 are. With a beat
+its pipeline and queue, and a cell while fewer than 36 are. These are the gap and cell
+flags of its input port, registered from the next cycle's count. With a beat
 arriving every cycle, each cycle in which the bit deinterleaver stalls its
 input leaves one more beat there, so from the last header or table beat
 taken, 15 stall cycles refuse the next cell of either lane. The stall is
@@ -649,6 +677,70 @@ The core runs at 450 MHz and the satellite port at 225 MHz, asynchronously.
 Only the cell FIFO's Gray-coded pointers and the reset states cross between
 the two domains. Both resets are asserted asynchronously and released through
 synchronizers. Their effect at the ports is in :doc:`interface`.
+
+Port budgets
+------------
+
+The large build is synthesized and laid out unit by unit, so the constraints
+(``syn/mgz.sdc``) split each cycle between the units at every port. A port
+between two units is named after its source and sink, and its signal must
+arrive at the sink by a share of the 2,222 ps core cycle. The share is 50%
+unless ``syn/mgz.sdc`` lists the connection, by name or by prefix, with its
+own share and reason. The sink takes the share as its input delay and the
+source takes the rest of the cycle as its output delay. A path from a
+register of one unit to a register of another therefore has one period in
+all, also when it passes through a unit without a register. That unit has
+the difference between its output's share and its input's share, which is
+positive for every such path.
+
+For hold, every source keeps its outputs stable for 1% of the cycle (22 ps)
+after the clock edge, and every sink counts on exactly that. A flop's
+clock-to-output at the fast corner is at least 32 ps, so a registered output
+meets it without buffers. The block's own ports (AXI4, AXI4-Lite, the
+satellite stream and the interrupts) keep 30% of the cycle for the far side
+and 5% for hold. The synthesis runs count port delays from a virtual clock
+at the registers and the layout runs from the clock pin of one of the unit's
+registers, with the same shares.
+
+These paths pass through a unit without a register:
+
+======  ============================================  =======================================  ======
+unit    inputs                                        output                                   budget
+======  ============================================  =======================================  ======
+regs    ``cellin_regs_code_slot``                     ``regs_cellin_code_hdr``                 45%
+regs    ``cellin_regs_code_slot``                     ``regs_cellin_code_bank``                15%
+regs    ``cellin_regs_table_set``                     ``regs_cellin_table_bank``               15%
+regs    ``cellin_regs_modcod``                        ``regs_cellin_modcod_entry``             45%
+regs    ``s_axil_awvalid``, ``s_axil_wvalid``,        ``s_axil_awready``, ``s_axil_wready``,   40%
+        ``s_axil_arvalid``                            ``s_axil_arready``
+cellin  ``regs_cellin_code_bank``,                    ``cellin_pool_alloc_valid``              15%
+        ``regs_cellin_table_bank``
+cellin  ``regs_all_global_cfg``,                      ``cellin_pool_alloc_valid``              40%
+        ``regs_all_stream_cfg``
+cellin  ``regs_all_stream_cfg``                       ``cellin_pool_alloc_req``                30%
+cellin  ``regs_cellin_table_bank``                    ``cellin_regs_tbl_rd_addr``              30%
+cellin  ``pool_cellin_alloc_rsp_valid``,              ``cellin_regs_bank_admit``               20%
+        ``pool_cellin_alloc_rsp``
+cellin  ``pool_cellin_alloc_rsp_valid``,              ``cellin_regs_evt``                      35%
+        ``pool_cellin_alloc_rsp``
+cellin  ``m_axi_rvalid``, ``m_axi_rid``,              ``cellin_regs_err``                      20%
+        ``m_axi_rresp``, ``m_axi_rlast``
+pool    ``regs_pool_rb_valid``,                       ``pool_regs_rb_ready``                   45%
+        ``regs_pool_rb_req``
+pool    ``seq_pool_ft_valid``, ``seq_pool_ft_read``,  ``pool_regs_rb_ready``                   35%
+        ``seq_pool_ft_subslot``
+pool    ``bch_pool_hd_rd_valid``                      ``pool_regs_rb_ready``                   20%
+pool    ``out_pool_pop_stream``                       ``pool_out_head``                        55%
+seq     ``pool_seq_valid``, ``pool_seq_frame``,       ``seq_regs_desc_rd_valid``               30%
+        ``pool_seq_slot_free``
+seq     ``ldpc_seq_wb_valid``, ``ldpc_seq_wb``        ``seq_regs_desc_rd_valid``               35%
+ldpc    ``seq_ldpc_squash``                           ``ldpc_seq_wb_valid``, ``ldpc_seq_wb``,  15%
+                                                      ``ldpc_pool_hd_valid``
+======  ============================================  =======================================  ======
+
+The demapper has no such path, because its two room flags are flops (see
+Demapper port), so the cell input has the 80% left after them for its pick
+by beat kind and its lane pops.
 
 Memories
 --------

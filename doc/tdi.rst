@@ -96,11 +96,15 @@ size above half the region
 =================================================================  ============
 
 A refused TI block gives N_FEC error frames when N_FEC is 1 to 1,023 and one
-otherwise. Every TI block taken, refused or not, holds one of the stream's two
-TI buffer entries, records its code and table banks and its generator words,
-and counts in its banks' in-flight counts (``tdi_regs_bank_take``) until its
-last FEC block leaves (``tdi_regs_bank_release``). A stream's entries are used
-in turn.
+otherwise, each offered with N_cells 0, and its error event comes after the
+take's answer. Every TI block taken, refused or not, holds one of the
+stream's two TI buffer entries and records its code and table banks, its
+generator words and the stream's COLS, region base and region size as read at
+the take. It counts in its banks' in-flight counts from
+``tdi_regs_bank_take``, in the cycle after ``tdi_cellin_take_done``, until it
+leaves with the ADMIT or LEAVE outcome of its last FEC block. Its TI buffer
+entry is free from the next cycle, in which ``tdi_regs_bank_release`` and its
+block event are given. A stream's entries are used in turn.
 
 Copy
 ----
@@ -116,8 +120,10 @@ cycle. Every reserved beat is delivered once, with no ready:
 block has ``cellin_tdi_copy_last`` and may hold fewer cells. A beat with
 ``cellin_tdi_copy_error`` fails the TI block with CELL_READ. The cell input
 may end such a copy early, with ``cellin_tdi_copy_last`` on a later beat, but
-still delivers every beat it reserved. A copy whose last beat comes before
-the TI block's last cell without an error beat also fails it with CELL_READ.
+still delivers every beat it reserved. A whole copy has
+ceil(N_FEC x N_cells / 4) beats, ceil(r x N_c / 4) of them in the last band,
+which holds r = N_r - (bands - 1) B rows. A copy with no error beat that ends
+on any other beat also fails the TI block with CELL_READ.
 
 The write side takes up to four cells a cycle into a corner-turn ring of
 16,384 cells, in whole bands, and writes each complete band to LPDDR in tile
