@@ -282,6 +282,13 @@ These do not fail a test today.
   stream that holds two of the three slots gets QUOTA drops only, so
   ``random_full`` starts the satellite lane once the memory lane holds two
   slots, to reach NO_SLOT there.
+- The last-pass tests (``last_pass_*``) expect each record within 3,700
+  cycles of its frame's last cell plus 10 cycles for every circulant of
+  every pass. The specification gives no such latency, so this bound is the
+  testbench's own allowance, about three times the drain, BCH and record
+  times. A frame's last cell is timed at its last read request, and the
+  tests cannot see from the ports that the final layer's entries issue out
+  of order. They use one code of their own and one seed each.
 - The parity-check invariant (every frame reported as converged satisfies
   all parity checks of its code, checked with galois on the words read back
   from the pool) is checked on the nine frames of ``modes_parity``, which
@@ -347,18 +354,29 @@ These do not fail a test today.
     an ADMIT until the previous FEC block's last cell is taken (:doc:`tdi`).
     The unit's checker asserts this rule, and the cell input that must keep
     it is not built yet.
+  - The unit's checker compares the generator words and the loaded flag at
+    the take's answer, while the unit samples them two cycles earlier. The
+    specification does not say when they are read, so a change between the
+    two would fire the checker without a fault.
+  - After a copy fails short inside its last band, the drain of that band
+    reads ring words past the copied ones, which may already belong to the
+    next TI block. Those beats are dropped, and no test shows that the next
+    TI block is unharmed while its copy overlaps that drain.
+  - The bench's tests of COLS above 8 rely on a fired checker assertion
+    ending the run, so a failure shows only for the first such test. The
+    short-copy tests bound the failed TI block's write bursts from above
+    only, because bands completed before the short end may be written.
 
 Missed targets
 --------------
 
-- Clock of the time and cell deinterleaver: its synthesis meets 2,222 ps at
-  the estimate (+117 ps, the synthesis step of ``make pnr-tdi``), and its
-  layout meets it at both corners, but with ideal clocks and no repair it
-  misses by 232 ps, in the corner turn from its drain state
-  (``drain_busy_q``) into the next read's lane offsets. Earlier runs on the
-  way missed by 83 to 246 ps on other paths (the write side's job queue into
-  its burst address, the take's TI buffer base), each of which was then
-  registered apart.
+- Clock of the time and cell deinterleaver: the synthesis step of ``make
+  pnr-tdi`` on the final RTL meets 2,222 ps at the estimate (+58 ps) and
+  with ideal clocks (+7 ps), and its layout meets it at both corners. A
+  ``make synth-tdi`` run of nearly the same RTL missed with ideal clocks by
+  72 ps, and earlier ones by 83 to 246 ps, in the corner turn from its drain
+  state (``drain_busy_q``) into the next read's lane offsets and on paths
+  that were then registered apart, so the ideal-clock figure is not firm.
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
   design and holds 52,292 flops (``make synth-bitdi``), against a target of
@@ -372,8 +390,9 @@ Missed targets
   frames. With that structure written as further helper invariants
   (``large_induct`` and ``small_induct`` in ``hazard.sby``, not run by
   ``make formal``), the base case holds to depth 10 in both builds, but the
-  induction step still fails, now on ``a_env_room``, for want of a bound on
-  each group's writes in flight. The 12-lane proof of
+  induction step still fails, now on ``i_front_passes``, which rests on
+  the pass structure of whole frames (before the stranded-run mend it
+  failed on ``a_env_room``). The 12-lane proof of
   the four-word shift covers the issue decode and the rotator, not the rest
   of ``mgz_ldpc``, which elaborates at 360 and 90 lanes alone.
 - Formal: the deinterleaver's control proofs are bounded, at 18 cycles with
@@ -408,34 +427,35 @@ Missed targets
   layout ran on the other six cores, so the figure depends on the load on the
   machine's other cores.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block, and every unit meets it alone with ideal
-  clocks too (README, Synthesis). Every layout run meets it at both corners
-  after routing (README, Layout). With ideal clocks and no repair the whole
-  builds still miss on the final RTL, by 77 ps (large, ``make synth-top``)
-  and 61 ps (small, the synthesis step of ``make pnr-small``). The large
-  build misses in the cell input, from the read pointer of the satellite
-  FIFO's crossing (``rd_binary_q``) into its loss counters (``count_q``),
-  through a gate that drives 44 loads and a ripple adder. The small build
-  misses in the bit deinterleaver's column-row merge (``out_count_q`` into
-  ``free_second_index_q``). Two rounds of RTL changes took the paths that
-  missed first off the worst list. The parity placement of the bit
-  deinterleaver is registered a stage ahead of the row store's staging
-  words (both builds missed there by 187 ps and 171 ps), the demapper's
-  weight product takes two stages (the small build then missed there by
-  23 ps), and the output unit's round-robin stream pick is registered a
-  cycle ahead of its pop and made by two priority encoders (the large build
-  then missed there by 162 ps). Those paths now keep at least +312 ps (output
-  unit) and +135 ps (demapper) when the whole netlists are timed again
-  outside synthesis (``make synth-top-paths``, ``make
-  synth-top-small-paths``). The best whole-build figures measured on the
-  way were -7 ps small (``make synth-top-small`` on intermediate RTL with
-  the parity placement and the registered stream pick, before the output
-  unit's write indices were stepped ahead and before the input-stall
-  fixes) and -77 ps large (the final RTL). The whole-build figures move by
-  up to about 170 ps between runs of nearly the same RTL, on paths of units that meet the clock alone, so margins of this
-  size are not firm. At the estimate the whole builds keep only 3 ps and
-  16 ps. A stream whose done queue fills while the output unit is idle is
-  seen a cycle later than before, which no test or target depends on.
+  estimate of the laid-out block (README, Synthesis), the BCH decoder with
+  4 ps and the whole large build with 1 ps to spare. With ideal clocks and no
+  repair three units miss under the port budgets of ``syn/mgz.sdc``: the
+  bit deinterleaver by 75 ps (its configuration register ``cur_cfg_q``
+  into the column-row unit's ``table_data_q``), the pool by 62 ps (the cell
+  input's frame request ``cellin_pool_alloc_req`` into the subslot status
+  ``sub_status_q``, a port path that no split of the cycle between the two
+  units fits) and the time deinterleaver on earlier runs (its own item
+  above). The whole builds miss by 123 ps (large, ``make synth-top``, from
+  the read pointer of the satellite FIFO's crossing ``rd_binary_q`` into
+  the cell input's loss counters ``count_q``, through a gate of 44 loads and
+  a ripple adder) and 91 ps (small, ``make synth-top-small``, the
+  sequencer's fetch from ``arrive_bypass_q`` into ``seen_q``). The
+  whole-build figures have moved by up to about 170 ps between runs of
+  nearly the same RTL on paths of units that meet the clock alone, and the
+  sequencer's unit run with ideal clocks gave +56 ps in the synthesis step
+  of ``make pnr-seq`` and -103 ps in a ``make synth-seq`` run of the same
+  constraints, so margins of this size are not firm. Every layout run meets
+  the clock at both corners after routing (README, Layout).
+- Port budgets: the connections closest to their budget are the cell
+  input's frame request to the pool (above), the pool's frame offer that
+  the sequencer takes into ``seq_regs_desc_rd_valid`` (+5 to +8 ps at the
+  estimate), the bank check that runs from the cell input's code slot and
+  table set through the register block's lookup and back into
+  ``cellin_pool_alloc_valid`` within one cycle, and ``seq_ldpc_squash``
+  through the LDPC core into its notices (+13 ps). Registering one side of
+  each would give margin. The budgets count no wire delay between units,
+  and the block's own outputs keep a minimum output delay of 5% of the
+  period, so they promise no hold margin to the far side.
 - Clock, bit deinterleaver: re-timing the small build's netlist outside
   synthesis (``make synth-top-small-paths`` with ``PATH_UNITS=u_bitdi``)
   gives the column-row unit's paths from its column count (``columns_q``)

@@ -44,6 +44,19 @@ directly rather than computed from a received word, so that the final length
 ``L`` also exceeds ``t``. Its expected ``L`` and locator zero pattern come
 from a separate textbook Berlekamp-Massey over galois fields.
 
+A frame's last pass fetches nothing behind its final layer, so an entry that
+waits there for a descriptor waits for ever. The decoder bench runs a short
+code of its own whose final layer has two entries waiting on the layer
+before while the last two, LAST_IN_LAYER among them, issue ahead
+(``strand_cap``, ``strand_conv``, ``strand_end``), and the same frame at
+CAP 1 between a hard frame and a frame whose first descriptor names a group
+past N / 360 (``chain_*``). The top-level tests ``last_pass_*`` run a code of
+the same shape in both builds on either lane, converging in its cap
+iteration, with a frame queued behind and ahead of such a faulty frame, and
+fail when a record comes later than the testbench's bound (see the known
+issues). Every one of them failed on the sequencer before it took such runs
+as whole and passes now.
+
 Time deinterleaver bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -59,7 +72,7 @@ take away to force withdrawals) and the register block, with the LPDDR model
 behind the port. Its scoreboard checks every cell of every admitted FEC
 block in each stream's order, the error frames with their codes and counts,
 the bank take and release events, the counter events and the LPDDR bytes a
-TI block. The 26 tests run at eight and at two streams, and the rate tests
+TI block. The 42 tests run at eight and at two streams, and the rate tests
 assert one cell a cycle inside each FEC block and at least 0.8 cell a cycle
 over 40. ``make test-tdi-addr`` runs the address generator alone and inside
 the read-out on jobs of every N_d and DVB-T2 FEC block size against the
@@ -1063,6 +1076,15 @@ M69     header run counts down         data     killed, large build
 M70     FIFO pointers stay at 0        data     killed, ``qpsk_seq`` seed 1
 ======  =============================  =======  ===========================
 
+The demapper's port now gives two room flags from flops in place of its
+ready, so M65 and M67 moved to the comparisons that load those flags, with
+the same faults. After that change ``make mutants MUTANT_UNITS="cellin
+demap"`` killed 19 rows and M69 survived, because only a random sequence of
+the large build had caught it. The cell input bench's
+``both_lanes_with_tables_refused`` (cell flag always set, gap flag 40% of the
+time) now kills it in the small build's run (``make mutants
+MUTANT_IDS=M69``).
+
 M65 and M69 leave every compared output intact in the runs that caught
 them. The demapper's checker fails M65 (a header or table beat taken behind
 more than 20 beats), and the cell input's checker fails M69
@@ -1521,10 +1543,13 @@ a point of its table is not hit, unless :doc:`known_issues` lists it. The
 default arm of the offer state in ``mgz_tdi_blocks.sv`` is excluded, since no
 transition or reset writes the three unused codes of that 3-bit register.
 
-The figures below are those of ``make coverage-tdi`` on the final RTL, whose
-52 tests of ``make test-tdi`` and 216 checks of ``make test-tdi-addr`` all
-passed. Every point of the unit's cover point table was hit. The unit had
-1,160 of 1,165 lines (99.6%) and 432 of 438 branches (98.6%).
+The figures below are those of ``make coverage-tdi`` on the unit's RTL
+before its short-copy check, whose 52 tests of ``make test-tdi`` and 216
+checks of ``make test-tdi-addr`` all passed. Every point of the unit's cover
+point table was hit. The unit had 1,160 of 1,165 lines (99.6%) and 432 of 438
+branches (98.6%). With the short-copy check and the bench's 30 further tests
+(82 then, without ``release_cycle``) it had 1,167 of 1,172 lines (99.6%) and
+434 of 440 branches (98.6%), every new line and branch covered.
 
 ===================================  ==================  ==================
 file                                 lines               branches
@@ -1624,8 +1649,9 @@ the entries of a frame fetched ahead follow those of the front frame, and
 the passes requested for the front frame are either issued or still have
 their last descriptor in the fetch or the window (``i_front_passes``). All of
 them hold in the base case to depth 10 in both builds. The induction step
-still fails. With the last of these invariants in place, both tasks stop on
-``a_env_room`` (no issue meets a full environment), which needs a bound on
+still fails, in both tasks on ``i_front_passes``. Before the sequencer took a
+run as whole once its layer's LAST_IN_LAYER circulant had issued, they stopped
+on ``a_env_room`` (no issue meets a full environment), which needs a bound on
 each group's writes in flight that has not been written. In the small build
 that bound is above the environment's 16 entries (see the known issues). Run
 with ``sby -f dv/formal/hazard/hazard.sby`` and the task name (no make
@@ -1641,9 +1667,14 @@ The bound covers the cases that the properties name because every one of them
 occurs within it, as the reach checks show: a frame that waits on the
 previous frame's write (``c_frame_wait``, at 11 and 17 cycles), a frame taken
 with its descriptors fetched ahead (``c_ahead``), a repeat (``c_repeat``), a
-squash with writes in flight (``c_squash``) and a stopped frame behind the
+squash with writes in flight (``c_squash``), a stopped frame behind the
 front one with its last iteration pending (``c_back_pending``, at 9 and 12
-cycles). A longer frame repeats these patterns with more iterations, which
+cycles) and an entry issued after its layer's LAST_IN_LAYER circulant with
+nothing fetched behind it (``c_strand``, at 10 and 16 cycles). In every
+trace a first occurrence that waits for the rest of its run has a descriptor
+on its way (``a_wait_fed`` in the checker, ``i_wait_fed`` in the harness):
+the fetch is still walking, a read is in flight, or the fetch stopped at a
+table error of the frame fetched ahead, which ends that frame. A longer frame repeats these patterns with more iterations, which
 the bound does not reach. The same properties run as concurrent assertions in
 the decoder's bound checkers in every simulation.
 
