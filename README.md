@@ -157,10 +157,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +3 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +16 ps | `make pnr-small` (its synthesis step) |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -77 ps (loss counters of the cell input's satellite FIFO, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | -61 ps (bit deinterleaver, column-row merge, see the known issues) | `make pnr-small` (its synthesis step) |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +1 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +15 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -123 ps (loss counters of the cell input's satellite FIFO, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | -91 ps (the sequencer's fetch, see the known issues) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.5% lines, 98.9% branches (the time deinterleaver's unit included); every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 71.7 minutes, passed, on an otherwise quiet machine (aim missed, see the known issues) | `.ci/run` |
 
@@ -194,35 +194,37 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
-| registers | 68,066 | 15,511 | 53,011 (41,508) | +56 | +120 | `make synth-regs` |
-| cell input | 14,733 | 3,208 | 17,378 (15,135) | +106 | +82 | `make synth-cellin` |
-| demapper | 222,620 | 39,429 | 31,275 | +1 | +147 | `make synth-demap` |
-| bit deinterleaver | 217,623 | 52,292 | 51,739 (20,410) | +42 | +99 | `make synth-bitdi` |
-| pool | 52,904 | 10,132 | 226,585 (218,775) | +3 | +158 | `make synth-pool` |
-| sequencer | 11,239 | 2,330 | 1,761 | +2 | +57 | `make synth-seq` |
-| LDPC core | 333,809 | 42,910 | 180,853 (137,200) | +45 | +70 | `make synth-ldpc` |
-| BCH decoder | 181,086 | 10,544 | 24,847 | +130 | +241 | `make synth-bch` |
-| output | 9,194 | 1,390 | 1,263 | +160 | +266 | `make synth-out` |
-| whole large build | 1,103,123 | 179,222 | 588,075 (433,028) | +3 | -77 | `make synth-top` |
-| whole small build | 778,035 | 143,419 | 425,759 (314,403) | +16 | -61 | `make pnr-small` (its synthesis step) |
+| registers | 68,247 | 15,511 | 53,029 (41,508) | +17 | +117 | `make synth-regs` |
+| cell input | 14,705 | 3,208 | 17,378 (15,135) | +47 | +45 | `make synth-cellin` |
+| demapper | 222,352 | 39,431 | 31,240 | +11 | +193 | `make synth-demap` |
+| bit deinterleaver | 217,656 | 52,292 | 51,717 (20,410) | +58 | -75 | `make synth-bitdi` |
+| pool | 53,241 | 10,132 | 226,597 (218,775) | +32 | -62 | `make synth-pool` |
+| sequencer | 11,291 | 2,330 | 1,767 | +2 | +56 | `make synth-seq` |
+| LDPC core | 334,107 | 42,910 | 180,860 (137,200) | +13 | +92 | `make synth-ldpc` |
+| BCH decoder | 181,235 | 10,544 | 24,854 | +4 | +163 | `make synth-bch` |
+| output | 9,221 | 1,390 | 1,264 | +110 | +205 | `make synth-out` |
+| whole large build | 1,101,908 | 179,224 | 588,011 (433,028) | +1 | -123 | `make synth-top` |
+| whole small build | 778,416 | 143,421 | 425,710 (314,403) | +15 | -91 | `make synth-top-small` |
 
-The rows of the cell input, demapper, bit deinterleaver, sequencer, BCH
-decoder and output unit come from the synthesis steps of their layout runs
-(`make pnr-<unit>`, the same script and settings as `make synth-<unit>`) on
-the final RTL, the whole large build's from `make synth-top` and the whole
-small build's from the synthesis step of `make pnr-small`, both on the final
-RTL. The pool's row comes from the synthesis step of `make pnr-pool` and the
-register block's from `make synth-regs`, both on the RTL of release 1.1,
-whose logic in those units has not changed since, and the LDPC core's from
-the run of `make synth` of release 1.0, whose RTL for it is unchanged. Every
-run uses the constraints of `syn/mgz.sdc`, in which port delays count from a
-virtual clock at the registers. Every unit meets the clock alone, with ideal
-clocks too. The rotated class doubles the demapper (107,020 cells and 20,871
-flops before it). The 64-entry chunk queue moved the bit deinterleaver's
-chunk queue from flops into three register-file macros. With ideal clocks
-the whole large build misses on the cell input's path from the satellite
-FIFO's read pointer into its loss counters, and the small build in the bit
-deinterleaver's column-row merge. The ideal-clock misses are listed in `doc/known_issues.rst`.
+Every row comes from a run on the final RTL with the constraints of
+`syn/mgz.sdc`. The rows of the cell input, demapper, sequencer, BCH decoder
+and output unit are the synthesis steps of their layout runs (`make
+pnr-<unit>`, the same script and settings as `make synth-<unit>`), the
+others runs of the make target given. In the unit runs every port between
+units carries the share of the cycle that `syn/mgz.sdc` gives its
+connection (doc/architecture.rst, Port budgets), so that the shares of a
+path from a register of one unit to a register of another add up to one
+period, and the block's own ports keep 30% of the cycle for the far side.
+Port delays count from a virtual clock at the registers. Every unit and
+both whole builds meet the clock at the estimate. With ideal clocks the bit
+deinterleaver misses in its column-row unit, the pool on the cell input's
+frame request, the whole large build on the cell input's path from the
+satellite FIFO's read pointer into its loss counters, and the whole small
+build in the sequencer's fetch. These misses, and how far such figures move
+between runs, are listed in `doc/known_issues.rst`. The rotated class
+doubles the demapper (107,020 cells and 20,871 flops before it). The
+64-entry chunk queue moved the bit deinterleaver's chunk queue from flops
+into three register-file macros.
 
 ### Layout
 
@@ -231,10 +233,16 @@ Each of the nine units is laid out alone in its
 large-build configuration (`make pnr-<unit>`, for example `make pnr-out`),
 and the small build as one block (`make pnr-small`). Every run uses the same
 flow settings (`syn/config.mk`) and constraints (`syn/mgz.sdc`): the core
-clock at 2,222 ps, the satellite clock at 4,444 ps, and port delays of 30%
-(maximum) and 5% (minimum) of the period on every port. The port delays count
-from the clock at one of the block's registers, so that a neighbouring unit
-on the same clock tree is modelled with the same tree latency. Setup and hold are
+clock at 2,222 ps, the satellite clock at 4,444 ps, and on every port
+between units the share of the cycle that its connection is given
+(doc/architecture.rst, Port budgets), with 1% of the period as the hold
+figure that both sides assume. Because the shares of every path between
+two units' registers add up to one period, the unit runs together bound
+the large build's paths across unit boundaries. The block's own ports keep
+30% (maximum) and 5% (minimum) of the period for the far side. The port
+delays count from the clock at one of the block's registers, so that a
+neighbouring unit on the same clock tree is modelled with the same tree
+latency. Setup and hold are
 timed at the slow (WC) and fast (BC) corners. A run passes with every net
 routed, no DRC violation left by the router, no negative slack at either
 corner and the routed netlist proved equal to the RTL.
@@ -278,7 +286,7 @@ take any value (see the known issues).
 The time and cell deinterleaver (`rtl/tdi`, specified in `doc/tdi.rst`) is
 built and tested on its own, with an LPDDR model behind its AXI4 master
 port, and is not yet connected to either build (see the known issues). Its
-unit bench runs 26 tests at eight and at two streams against the model's
+unit bench runs 42 tests at eight and at two streams against the model's
 transmitter and deinterleaver.
 
 | figure | target | measured | make target |
@@ -286,9 +294,9 @@ transmitter and deinterleaver.
 | cells a cycle to the lane, one stream alone with TI blocks waiting, pool room and the lane ready, over 40 FEC blocks | at least 0.8, and one a cycle inside each FEC block | 0.999 (normal, 8,100 cells) and 0.994 (short, 2,025 cells), one a cycle inside every FEC block | `make test-tdi` |
 | cells a cycle, TI blocks of one FEC block with COLS = 1 | the system port's rate | 0.999 over 8 TI blocks | `make test-tdi` |
 | LPDDR bytes written and read a cell at B = 16, 8 and 4, every burst whole and aligned | the model's | equal to the model's, for example 4.03 and 4.03 (B = 16), 4.04 and 4.84 (B = 8), 4.03 and 6.45 (B = 4, the minimum TI buffer of 2,245,632 bytes) | `make test-tdi` |
-| worst setup slack at 2,222 ps, synthesis estimate, slow corner | 0 ps or more | +117 ps (82,402 cells, 20,101 flops, 256 macros, 130,387 um^2 of which 117,414 in macros) | `make pnr-tdi` (its synthesis step, the script of `make synth-tdi`) |
-| the same with ideal clocks | 0 ps or more | -232 ps (see the known issues) | `make pnr-tdi` (its synthesis step) |
-| layout: cells, utilization, setup and hold WNS at WC and BC, unrouted nets, DRC, equivalence | every criterion of the layout runs | 137,743 cells, 46.0%, WC +528 / +71, BC +1,051 / +14, 0, 0, equal, x as any value | `make pnr-tdi` |
+| worst setup slack at 2,222 ps, synthesis estimate, slow corner | 0 ps or more | +58 ps (83,469 cells, 20,328 flops, 256 macros, 130,536 um^2 of which 117,414 in macros) | `make pnr-tdi` (its synthesis step, the script of `make synth-tdi`) |
+| the same with ideal clocks | 0 ps or more | +7 ps (not firm, see the known issues) | `make pnr-tdi` (its synthesis step) |
+| layout: cells, utilization, setup and hold WNS at WC and BC, unrouted nets, DRC, equivalence | every criterion of the layout runs | 144,507 cells, 46.1%, WC +267 / +33, BC +689 / +14, 0, 0, equal, x as any value | `make pnr-tdi` |
 
 ### Iterations the core leaves
 
