@@ -526,11 +526,6 @@ weaknesses of what the runs prove are these.
 - The layout's constraints count port delays from the clock pin of one of
   the block's registers, so they assume that the neighbouring units' clock
   arrives with that register's latency. Skew between units is not modelled.
-- The BCH decoder's output queue became an instance of the common FIFO after
-  the layout runs. ``make synth-bch`` was run on the new RTL and meets the
-  clock (README, Synthesis), but ``make pnr-bch``, ``make pnr-small`` and
-  ``make synth-top`` have not been run since, so their rows are of the
-  earlier output queue, which had 723 fewer flops.
 
 Features not built yet
 ----------------------

@@ -255,31 +255,24 @@ stages once its figures are read (`PNR_KEEP_DATABASES=1` keeps them). The
 whole small build needs up to 13 GB of memory, so `make pnr` lays it out
 alone on six cores and then the units three at a time, three threads each.
 
-Slacks are the worst over each corner's paths, in ps. The rows of the
-output unit, sequencer, cell input, demapper, BCH decoder, bit deinterleaver
-and whole small build come from runs of their own make targets on the final
-RTL (two to four threads each, side by side with other work). The rows of
-the register block and the pool come from such runs on the RTL of release
-1.1, whose logic in those units has not changed since, and the LDPC core's
-from the one run of `make pnr` of release 1.0, which passed in 103 minutes on
-six cores of an 8-core machine and left 3.4 GB in `build/pnr`; its RTL is
-unchanged since. Each row's make
-target runs that layout alone. "x as
+Slacks are the worst over each corner's paths, in ps. Every row but the
+LDPC core's comes from a run of its own make target on the final RTL and
+constraints (two to four threads each, side by side with other work). "x as
 any value" marks a check in which a value that the RTL leaves open (x) could
 take any value (see the known issues).
 
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| output | 11,797 | 0 | 1,436 | 51.5% | +736 / 0 | +80 / 0 | +1,154 / 0 | +38 / 0 | 0 | 0 | equal | `make pnr-out` |
-| sequencer | 12,578 | 0 | 1,824 | 47.6% | +339 / 0 | +54 / 0 | +629 / 0 | +26 / 0 | 0 | 0 | equal | `make pnr-seq` |
-| cell input | 34,028 | 66 | 18,697 | 47.6% | +568 / 0 | +54 / 0 | +737 / 0 | +19 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
-| registers | 110,114 | 72 | 55,843 | 46.9% | +132 / 0 | +67 / 0 | +482 / 0 | +19 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
-| demapper | 246,801 | 0 | 32,793 | 47.2% | +536 / 0 | +72 / 0 | +813 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
-| BCH decoder | 253,882 | 0 | 29,623 | 29.8% | +361 / 0 | +66 / 0 | +1,096 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
-| pool | 178,095 | 414 | 237,780 | 46.3% | +165 / 0 | +51 / 0 | +511 / 0 | +30 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
-| bit deinterleaver | 251,762 | 89 | 54,560 | 47.1% | +378 / 0 | +60 / 0 | +1,159 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
+| output | 11,804 | 0 | 1,435 | 51.5% | +239 / 0 | +24 / 0 | +348 / 0 | +17 / 0 | 0 | 0 | equal | `make pnr-out` |
+| sequencer | 12,515 | 0 | 1,832 | 47.5% | +132 / 0 | +26 / 0 | +406 / 0 | +17 / 0 | 0 | 0 | equal | `make pnr-seq` |
+| cell input | 34,180 | 66 | 18,708 | 47.6% | +74 / 0 | +19 / 0 | +154 / 0 | +18 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
+| registers | 101,254 | 72 | 55,316 | 46.5% | +50 / 0 | +22 / 0 | +183 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
+| demapper | 246,547 | 0 | 32,770 | 47.3% | +300 / 0 | +39 / 0 | +379 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
+| BCH decoder | 253,668 | 0 | 29,505 | 29.7% | +338 / 0 | +17 / 0 | +529 / 0 | +15 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
+| pool | 168,446 | 414 | 237,216 | 46.2% | +95 / 0 | +16 / 0 | +225 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
+| bit deinterleaver | 252,776 | 89 | 54,300 | 46.9% | +446 / 0 | +42 / 0 | +565 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
-| whole small build | 1,252,839 | 992 | 455,513 | 36.9% | +255 / 0 | +48 / 0 | +730 / 0 | +14 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
+| whole small build | 1,237,264 | 992 | 454,526 | 36.8% | +247 / 0 | +57 / 0 | +723 / 0 | +18 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Time and cell deinterleaver, as a unit
 
