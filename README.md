@@ -257,7 +257,10 @@ alone on six cores and then the units three at a time, three threads each.
 
 Slacks are the worst over each corner's paths, in ps. Every row but the
 LDPC core's comes from a run of its own make target on the final RTL and
-constraints (two to four threads each, side by side with other work). "x as
+constraints (two to four threads each, side by side with other work). The
+LDPC core's row comes from the run of `make pnr` of release 1.0, whose RTL
+for it is unchanged, under the earlier port delays of 30% and 5% of the
+period on every port (see the known issues). "x as
 any value" marks a check in which a value that the RTL leaves open (x) could
 take any value (see the known issues).
 
