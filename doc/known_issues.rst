@@ -523,10 +523,6 @@ weaknesses of what the runs prove are these.
   RAM wrapper of 36 words by a 6-bit index, which the reference cannot bound,
   so ``make pnr-demap``'s equivalence takes that read past the end as any
   value. The queue's pointers wrap at 36.
-- The LDPC core has not been laid out under the port budgets. Its row in
-  the README is from release 1.0, under port delays of 30% and 5% of the
-  period on every port, and its synthesis with the budgets meets the clock
-  at the estimate (+13 ps) and with ideal clocks (+92 ps).
 - The layout's constraints count port delays from the clock pin of one of
   the block's registers, so they assume that the neighbouring units' clock
   arrives with that register's latency. Skew between units is not modelled.

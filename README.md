@@ -255,12 +255,9 @@ stages once its figures are read (`PNR_KEEP_DATABASES=1` keeps them). The
 whole small build needs up to 13 GB of memory, so `make pnr` lays it out
 alone on six cores and then the units three at a time, three threads each.
 
-Slacks are the worst over each corner's paths, in ps. Every row but the
-LDPC core's comes from a run of its own make target on the final RTL and
-constraints (two to four threads each, side by side with other work). The
-LDPC core's row comes from the run of `make pnr` of release 1.0, whose RTL
-for it is unchanged, under the earlier port delays of 30% and 5% of the
-period on every port (see the known issues). "x as
+Slacks are the worst over each corner's paths, in ps. Every row comes from
+a run of its own make target on the final RTL and constraints (two to four
+threads each, side by side with other work). "x as
 any value" marks a check in which a value that the RTL leaves open (x) could
 take any value (see the known issues).
 
@@ -274,7 +271,7 @@ take any value (see the known issues).
 | BCH decoder | 253,668 | 0 | 29,505 | 29.7% | +338 / 0 | +17 / 0 | +529 / 0 | +15 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
 | pool | 168,446 | 414 | 237,216 | 46.2% | +95 / 0 | +16 / 0 | +225 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
 | bit deinterleaver | 252,776 | 89 | 54,300 | 46.9% | +446 / 0 | +42 / 0 | +565 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
-| LDPC core | 630,498 | 679 | 202,567 | 38.1% | +314 / 0 | +7 / 0 | +663 / 0 | +31 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
+| LDPC core | 622,180 | 679 | 202,369 | 38.1% | +113 / 0 | +47 / 0 | +216 / 0 | +22 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 | whole small build | 1,237,264 | 992 | 454,526 | 36.8% | +247 / 0 | +57 / 0 | +723 / 0 | +18 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Time and cell deinterleaver, as a unit
