@@ -417,13 +417,17 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: ``.ci/run`` on a clean clone of the final tree, confined to two
-  cores with an empty home directory on an otherwise quiet machine, passed in
-  71.7 minutes with about 8,100 s of CPU time (:doc:`verification`). That is
-  inside the limit of 80 minutes, with little margin, and far from the aim of
-  30 minutes. ``make formal`` ends last, because its proofs run one after
-  another and the deinterleaver's two bounded control proofs took 1,586 s and
-  1,655 s of it on the shared cores. An earlier run took 100.1 minutes while
+- CI time: ``.ci/run`` on a clean clone of the final tree's code (the later
+  commits change documents only), confined to two cores with an empty home
+  directory, passed in 4,555 s (75.9 minutes), while layout and gate-level
+  runs used the other six cores for its first 40 minutes. ``make test``
+  passed 2,270 tests with none failed, and coverage gave 99.6% of lines and
+  98.9% of branches. That is inside the limit of 80 minutes, with little
+  margin, and far from the aim of 30 minutes. ``make formal`` (4,423 s) and
+  ``make coverage`` (3,707 s) end last, because the proofs run one after
+  another and the deinterleaver's bounded control proof ``tdi_order`` took
+  1,834 s of it on the shared cores. No run on a quiet machine was made of
+  this tree; the tree before it took 71.7 minutes so. An earlier run took 100.1 minutes while
   layout ran on the other six cores, so the figure depends on the load on the
   machine's other cores.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
