@@ -254,6 +254,28 @@ def _record(layer_edges, group, chosen):
         layer_edges.setdefault(layer, {}).setdefault(group, []).extend(shifts)
 
 
+def _descriptor_arrays(layers):
+    """Descriptor fields of layers of (group, shift, staircase) entries, in
+    decoding order, with the last-in-layer and repeat flags."""
+    group, shift, last, stair, repeat = [], [], [], [], []
+    for layer in layers:
+        previous = None
+        for index, (entry_group, entry_shift, entry_stair) in enumerate(layer):
+            group.append(entry_group)
+            shift.append(entry_shift)
+            last.append(index == len(layer) - 1)
+            stair.append(entry_stair)
+            repeat.append(entry_group == previous)
+            previous = entry_group
+    return dict(
+        group=np.array(group, dtype=np.int32),
+        shift=np.array(shift, dtype=np.int32),
+        last=np.array(last, dtype=bool),
+        staircase=np.array(stair, dtype=bool),
+        repeat=np.array(repeat, dtype=bool),
+    )
+
+
 def build_code(rate, is_short, seed=None):
     """Build one code in canonical form and order it for the decoder."""
     n = N_SHORT if is_short else N_NORMAL
@@ -315,28 +337,13 @@ def build_code(rate, is_short, seed=None):
     # offset min-sum did better on the low-rate short codes, normalized on the rest
     offset = is_short and rate not in ("8/9", "9/10")
 
-    group_list, shift_list, last_list, stair_list, repeat_list = [], [], [], [], []
-    for layer in ordered:
-        previous = None
-        for index, (group, shift, stair) in enumerate(layer):
-            group_list.append(group)
-            shift_list.append(shift)
-            last_list.append(index == len(layer) - 1)
-            stair_list.append(stair)
-            repeat_list.append(group == previous)
-            previous = group
-
     code = Code(
         name="%s_%s" % ("short" if is_short else "normal", rate.replace("/", "_")),
         rate=rate,
         n=n,
         k=k,
         is_short=is_short,
-        group=np.array(group_list, dtype=np.int32),
-        shift=np.array(shift_list, dtype=np.int32),
-        last=np.array(last_list, dtype=bool),
-        staircase=np.array(stair_list, dtype=bool),
-        repeat=np.array(repeat_list, dtype=bool),
+        **_descriptor_arrays(ordered),
         t=BCH_T_SHORT if is_short else BCH_T_NORMAL[rate],
         m=BCH_M_SHORT if is_short else BCH_M_NORMAL,
         ms_mode=MS_OFFSET if offset else MS_NORMALIZED,
@@ -367,26 +374,17 @@ def listed_code(spec):
     if len(layers) != q or sorted(rows.tolist()) != list(range(q)):
         raise ValueError("%s: %d layers for %d check row groups" % (spec["name"], len(layers), q))
 
-    group_list, shift_list, last_list, stair_list, repeat_list = [], [], [], [], []
-    for layer, row in zip(layers, rows):
+    descriptors = [[(int(e[0]), int(e[1]), len(e) > 2 and bool(e[2])) for e in layer] for layer in layers]
+    for layer, row in zip(descriptors, rows):
         # row j holds parity groups K + j - 1 and K + j at shift 0, and row 0
         # closes the staircase with the last parity group at shift 359
-        parity = sorted((int(e[0]), int(e[1]), len(e) > 2 and bool(e[2])) for e in layer if e[0] >= k_groups)
+        parity = sorted(entry for entry in layer if entry[0] >= k_groups)
         if row == 0:
             expected = sorted([(k_groups, 0, False), (k_groups + q - 1, CIRC - 1, True)])
         else:
             expected = [(k_groups + row - 1, 0, False), (k_groups + row, 0, False)]
         if parity != expected:
             raise ValueError("%s: row %d is not on the staircase" % (spec["name"], row))
-        previous = None
-        for index, entry in enumerate(layer):
-            group, shift = int(entry[0]), int(entry[1])
-            group_list.append(group)
-            shift_list.append(shift)
-            last_list.append(index == len(layer) - 1)
-            stair_list.append(len(entry) > 2 and bool(entry[2]))
-            repeat_list.append(group == previous)
-            previous = group
 
     code = Code(
         name=spec["name"],
@@ -394,11 +392,7 @@ def listed_code(spec):
         n=n,
         k=CIRC * k_groups,
         is_short=is_short,
-        group=np.array(group_list, dtype=np.int32),
-        shift=np.array(shift_list, dtype=np.int32),
-        last=np.array(last_list, dtype=bool),
-        staircase=np.array(stair_list, dtype=bool),
-        repeat=np.array(repeat_list, dtype=bool),
+        **_descriptor_arrays(descriptors),
         t=spec.get("t", BCH_T_SHORT),
         m=BCH_M_SHORT if is_short else BCH_M_NORMAL,
         ms_mode=spec.get("ms_mode", MS_NORMALIZED),
