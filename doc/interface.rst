@@ -83,13 +83,13 @@ Clocks and resets
 The core and satellite clocks are asynchronous. Only the satellite cell FIFO
 and the two reset states cross between them. The core clock must run at its
 rate whenever the satellite port is out of reset, because the satellite port
-never waits and its eight-entry clock crossing is emptied by the core side.
-Cells that arrive while the core clock is stopped or slower than the port
-clock are lost once the crossing is full, and are counted as overflow losses
-(see Overflow). Each reset is asserted
-asynchronously and released inside the block through a two-stage
-synchronizer, so the logic behind a port leaves reset on the second rising
-edge of its clock after the reset input rises.
+never waits and its clock crossing, which holds eight cells and a ninth in
+its output register, is emptied by the core side. Cells that arrive while the
+core clock is stopped or slower than the port clock are lost once the
+crossing is full, and are counted as overflow losses (see Overflow). Each
+reset is asserted asynchronously and released inside the block through a
+two-stage synchronizer, so the logic behind a port leaves reset on the second
+rising edge of its clock after the reset input rises.
 
 Core reset
   Clears every register to its reset value, invalidates every code-slot header
@@ -209,9 +209,9 @@ cycles. Their losses count as OVERFLOW, like those of frames that arrive
 before the FIFO has drained.
 
 Cells that follow a loss are discarded up to the next frame start that finds
-room. Cells that find the eight-entry clock crossing in front of the FIFO
-full, which happens only while the core clock is stopped or slower than the
-port clock, are lost and counted by the same rules. The port side then keeps
+room. Cells that find the clock crossing in front of the FIFO full, which
+happens only while the core clock is stopped or slower than the port clock,
+are lost and counted by the same rules. The port side then keeps
 the loss and hands it to the FIFO as markers once the core side drains the
 crossing. Lost frame starts are kept as a count for each value of the stream
 field and written as one marker for each field, the lowest field first,

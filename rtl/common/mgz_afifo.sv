@@ -33,7 +33,11 @@ module mgz_afifo #(
   pointer_t rd_gray_q;
   pointer_t rd_binary_next;
   pointer_t wr_gray_rdsync;
+  logic rd_stored;
   logic rd_pop;
+  logic rd_load;
+  logic rd_head_valid_q;
+  logic [WIDTH-1:0] rd_head_q;
 
   // write side
   assign wr_full = (wr_gray_q == {~rd_gray_wrsync[ADDR_W:ADDR_W-1], rd_gray_wrsync[ADDR_W-2:0]});
@@ -50,8 +54,8 @@ module mgz_afifo #(
     end
   end
 
-  // storage is written in the write domain and read only after the gray
-  // pointer has crossed, so the read mux never sees a changing entry
+  // storage is written in the write domain and loaded into the read head only
+  // after the gray pointer has crossed, so the head never takes a changing entry
   always_ff @(posedge wr_clk) begin
     if (wr_push) begin
       storage_q[wr_binary_q[ADDR_W-1:0]] <= wr_data;
@@ -68,20 +72,40 @@ module mgz_afifo #(
   );
 
   // read side
-  assign rd_valid = (rd_gray_q != wr_gray_rdsync);
-  assign rd_pop = rd_valid && rd_ready;
+  assign rd_stored = (rd_gray_q != wr_gray_rdsync);
+  assign rd_pop = rd_head_valid_q && rd_ready;
+  assign rd_load = rd_stored && (!rd_head_valid_q || rd_ready);
   assign rd_binary_next = rd_binary_q + pointer_t'(1);
-  assign rd_data = storage_q[rd_binary_q[ADDR_W-1:0]];
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
       rd_binary_q <= '0;
       rd_gray_q   <= '0;
-    end else if (rd_pop) begin
+    end else if (rd_load) begin
       rd_binary_q <= rd_binary_next;
       rd_gray_q   <= binary_to_gray(rd_binary_next);
     end
   end
+
+  // read head, one entry beyond DEPTH
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_head_valid_q <= 1'b0;
+    end else if (rd_load || rd_pop) begin
+      rd_head_valid_q <= rd_load;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+    if (!rd_rst_n) begin
+      rd_head_q <= '0;
+    end else if (rd_load) begin
+      rd_head_q <= storage_q[rd_binary_q[ADDR_W-1:0]];
+    end
+  end
+
+  assign rd_valid = rd_head_valid_q;
+  assign rd_data  = rd_head_q;
 
   mgz_sync #(
       .WIDTH(ADDR_W + 1)

@@ -456,7 +456,8 @@ task automatic test_sat_core_clock_stopped();
   begin_test("sat_loss_with_core_clock_stopped");
   // the crossing fills while the core clock is held low; the cells and the
   // two frame starts lost at the port reach the core side as markers once
-  // the clock runs again
+  // the clock runs again. The clock stops with the lane idle, so the
+  // crossing's output register is empty and only its eight entries pass.
   @(negedge clk);
   core_clock_run = 1'b0;
   sat_frame_cells(sat_stream(1), 0, 100, sent);
