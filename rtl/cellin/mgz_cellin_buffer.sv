@@ -18,8 +18,9 @@ module mgz_cellin_buffer #(
 
   localparam int unsigned SKID = 2;
 
-  logic [ADDR_W:0] wr_pointer_q;
-  logic [ADDR_W:0] rd_pointer_q;
+  logic [ADDR_W-1:0] wr_pointer_q;
+  logic [ADDR_W-1:0] rd_pointer_q;
+  logic [ADDR_W:0] stored_q;
   logic ram_read;
   logic ram_read_q;
   logic [WIDTH-1:0] ram_data;
@@ -30,7 +31,9 @@ module mgz_cellin_buffer #(
   logic [1:0] skid_count_q;
   logic [1:0] skid_claimed;
 
-  assign stored = wr_pointer_q - rd_pointer_q;
+  // the fill level is kept in its own counter rather than taken as the
+  // pointer difference, to keep a subtractor off the room and pop paths
+  assign stored = stored_q;
   assign room = (stored < (ADDR_W + 1)'(DEPTH));
 
   // ram pointers
@@ -41,18 +44,25 @@ module mgz_cellin_buffer #(
     if (!rst_n) begin
       wr_pointer_q <= '0;
       rd_pointer_q <= '0;
+      stored_q     <= '0;
       ram_read_q   <= 1'b0;
     end else if (flush) begin
       wr_pointer_q <= '0;
       rd_pointer_q <= '0;
+      stored_q     <= '0;
       ram_read_q   <= 1'b0;
     end else begin
       ram_read_q <= ram_read;
       if (push) begin
-        wr_pointer_q <= wr_pointer_q + (ADDR_W + 1)'(1);
+        wr_pointer_q <= wr_pointer_q + ADDR_W'(1);
       end
       if (ram_read) begin
-        rd_pointer_q <= rd_pointer_q + (ADDR_W + 1)'(1);
+        rd_pointer_q <= rd_pointer_q + ADDR_W'(1);
+      end
+      if (push && !ram_read) begin
+        stored_q <= stored_q + (ADDR_W + 1)'(1);
+      end else if (ram_read && !push) begin
+        stored_q <= stored_q - (ADDR_W + 1)'(1);
       end
     end
   end
@@ -63,10 +73,10 @@ module mgz_cellin_buffer #(
   ) u_ram (
       .clk    (clk),
       .wr_en  (push),
-      .wr_addr(wr_pointer_q[ADDR_W-1:0]),
+      .wr_addr(wr_pointer_q),
       .wr_data(push_data),
       .rd_en  (ram_read),
-      .rd_addr(rd_pointer_q[ADDR_W-1:0]),
+      .rd_addr(rd_pointer_q),
       .rd_data(ram_data)
   );
 

@@ -22,14 +22,20 @@ module mgz_cellin_chk
     input logic                  m_axi_arready,
     input logic                  m_axi_rready,
 
-    input logic sat_fifo_push,
-    input logic sat_fifo_room,
-    input logic sat_fifo_pop,
-    input logic sat_fifo_head_valid,
-    input logic mem_buffer_push,
-    input logic mem_buffer_room,
-    input logic mem_buffer_pop,
-    input logic mem_buffer_head_valid,
+    input logic        sat_fifo_push,
+    input logic        sat_fifo_room,
+    input logic        sat_fifo_pop,
+    input logic        sat_fifo_head_valid,
+    input logic        sat_fifo_flush,
+    input logic        sat_fifo_ram_read,
+    input logic [31:0] sat_fifo_stored,
+    input logic        mem_buffer_push,
+    input logic        mem_buffer_room,
+    input logic        mem_buffer_pop,
+    input logic        mem_buffer_head_valid,
+    input logic        mem_buffer_flush,
+    input logic        mem_buffer_ram_read,
+    input logic [31:0] mem_buffer_stored,
 
     input logic           cellin_pool_alloc_valid,
     input mgz_alloc_req_t cellin_pool_alloc_req,
@@ -114,6 +120,28 @@ module mgz_cellin_chk
 
   mem_buffer_pop_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) mem_buffer_pop |-> mem_buffer_head_valid);
+
+  // fill levels against the checker's own count of pushes and ram reads
+  int sat_fill_q;
+  int mem_fill_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_fill_q <= 0;
+      mem_fill_q <= 0;
+    end else begin
+      sat_fill_q <= sat_fifo_flush ? 0 : sat_fill_q + int'(sat_fifo_push) - int'(sat_fifo_ram_read);
+      mem_fill_q <= mem_buffer_flush ? 0
+          : mem_fill_q + int'(mem_buffer_push) - int'(mem_buffer_ram_read);
+    end
+  end
+
+  sat_fifo_stored_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(sat_fifo_stored) == sat_fill_q && sat_fill_q <= int'(SAT_FIFO_DEPTH));
+
+  mem_buffer_stored_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(mem_buffer_stored) == mem_fill_q);
 
   // slot requests
   alloc_held :
@@ -357,10 +385,16 @@ bind mgz_cellin mgz_cellin_chk u_mgz_cellin_chk (
     .sat_fifo_room               (u_sat_fifo.fifo_room),
     .sat_fifo_pop                (sat_head_pop),
     .sat_fifo_head_valid         (sat_head_valid),
+    .sat_fifo_flush              (u_sat_fifo.sat_reset),
+    .sat_fifo_ram_read           (u_sat_fifo.u_storage.ram_read),
+    .sat_fifo_stored             (32'(u_sat_fifo.fifo_stored)),
     .mem_buffer_push             (u_mem_cells.buffer_push),
     .mem_buffer_room             (u_mem_cells.buffer_room),
     .mem_buffer_pop              (u_mem_cells.buffer_pop),
     .mem_buffer_head_valid       (u_mem_cells.buffer_head_valid),
+    .mem_buffer_flush            (u_mem_cells.buffer_flush),
+    .mem_buffer_ram_read         (u_mem_cells.u_buffer.ram_read),
+    .mem_buffer_stored           (32'(u_mem_cells.buffer_stored)),
     .cellin_pool_alloc_valid     (cellin_pool_alloc_valid),
     .cellin_pool_alloc_req       (cellin_pool_alloc_req),
     .pool_cellin_alloc_ready     (pool_cellin_alloc_ready),
