@@ -293,8 +293,8 @@ module mgz_seq_fetch
     end
   end
 
-  // a group past the last one reads as unseen, and the range check refuses
-  // its descriptor anyway
+  // a group past the last one reads as unseen and is dropped on a write, and
+  // the range check refuses its descriptor anyway
   assign seen_span = GROUP_SPAN'(seen_q);
 
   always_comb begin
@@ -323,13 +323,11 @@ module mgz_seq_fetch
       previous_group_q <= '0;
       layer_start_q    <= 1'b1;
       run_q            <= '0;
-      seen_q           <= '0;
     end else if (start) begin
       layer_q       <= '0;
       position_q    <= '0;
       layer_start_q <= 1'b1;
       run_q         <= '0;
-      seen_q        <= '0;
     end else if (arrive && !(|fault)) begin
       previous_group_q <= desc.group;
       run_q <= desc.repeat_group ? run_q + 1'b1 : RUN_W'(1);
@@ -338,11 +336,26 @@ module mgz_seq_fetch
         lseq_q        <= lseq_q + 1'b1;
         position_q    <= '0;
         layer_start_q <= 1'b1;
-        seen_q        <= '0;
       end else begin
         position_q    <= position_q + 1'b1;
         layer_start_q <= 1'b0;
-        seen_q[desc.group] <= 1'b1;
+      end
+    end
+  end
+
+  // The seen flags also take a descriptor that fails the checks, which keeps
+  // the fault tree off their enables. Such a fault cancels the walk or stops
+  // it ahead, and no descriptor arrives before the next start clears them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+    end else if (start) begin
+      seen_q <= '0;
+    end else if (arrive) begin
+      if (desc.last_in_layer) begin
+        seen_q <= '0;
+      end else begin
+        seen_q <= GROUPS'(seen_span | (GROUP_SPAN'(1) << desc.group));
       end
     end
   end
