@@ -40,8 +40,8 @@ module mgz_seq_fetch
   localparam int unsigned SHORT_SPAN = (GROUPS < GROUPS_SHORT) ? GROUPS : GROUPS_SHORT;
   localparam int unsigned RUN_W = $clog2(RUN_MAX + 1);
   localparam int unsigned GROUP_SPAN = 1 << GROUP_W;
-  // the read data is registered before the table checks, so the descriptor
-  // store's output path ends at a flop
+  // the arrival descriptor is registered before the table checks, so the
+  // descriptor store's output path ends at a flop
   localparam int unsigned LAT = DESC_RD_LATENCY + 1;
 
   // request side, which walks the list pass by pass; in a frame's last
@@ -92,7 +92,8 @@ module mgz_seq_fetch
   logic [LAT-1:0] pipe_valid_q;
   logic [LAT-1:0] pipe_first_q;
   logic [LAT-1:0][CIRC_IDX_W-1:0] pipe_circ_q;
-  mgz_desc_t rd_data_q;
+  logic load_bypass;
+  mgz_desc_t desc_q;
 
   function automatic logic [CIRC_IDX_W-1:0] list_last(
       input logic frame_bypass, input logic frame_short, input logic [DESC_ADDR_W:0] count);
@@ -202,7 +203,17 @@ module mgz_seq_fetch
     pipe_circ_q  <= {pipe_circ_q[LAT-2:0], next_q};
     pipe_first_q <= {pipe_first_q[LAT-2:0], first_q};
     if (pipe_valid_q[LAT-2]) begin
-      rd_data_q <= regs_seq_desc_rd_data;
+      if (load_bypass) begin
+        desc_q <= '{
+            repeat_group: 1'b0,
+            staircase: 1'b0,
+            last_in_layer: 1'b1,
+            shift: '0,
+            group: GROUP_W'(pipe_circ_q[LAT-2])
+        };
+      end else begin
+        desc_q <= regs_seq_desc_rd_data;
+      end
     end
   end
 
@@ -279,19 +290,12 @@ module mgz_seq_fetch
     end
   end
 
-  always_comb begin
-    if (frame_bypass) begin
-      desc = '{
-          repeat_group: 1'b0,
-          staircase: 1'b0,
-          last_in_layer: 1'b1,
-          shift: '0,
-          group: GROUP_W'(circ)
-      };
-    end else begin
-      desc = rd_data_q;
-    end
-  end
+  // the bypass descriptor is chosen as the read data is registered, by the
+  // flag that the arrival will see (the pending one for a chained frame's
+  // first descriptor), so the table checks start at flops; desc holds
+  // between arrivals, and only an arrival reads it
+  assign load_bypass = pipe_first_q[LAT-2] ? pending_bypass_q : arrive_bypass_q;
+  assign desc = desc_q;
 
   // a group past the last one reads as unseen and is dropped on a write, and
   // the range check refuses its descriptor anyway

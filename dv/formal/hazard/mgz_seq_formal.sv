@@ -1015,8 +1015,9 @@ module mgz_seq_formal
       if (rst_n && u_seq.u_fetch.pipe_valid_q[2]) begin
         i_read_data :
         assert ((u_seq.u_fetch.arrive_bypass_q == stage_bypass_q[2]) &&
-              (u_seq.u_fetch.arrive_bypass_q ||
-               (u_seq.u_fetch.rd_data_q == desc_store_q[DESC_IDX_W'(stage_addr_q[2])])));
+              (u_seq.u_fetch.arrive_bypass_q ?
+               (u_seq.u_fetch.desc_q == {3'b001, SHIFT_W'(0), GROUP_W'(u_seq.u_fetch.circ)}) :
+               (u_seq.u_fetch.desc_q == desc_store_q[DESC_IDX_W'(stage_addr_q[2])])));
       end
       if (rst_n && u_seq.u_fetch.chained_q) begin
         i_fetch_chain_list :
