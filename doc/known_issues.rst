@@ -269,10 +269,15 @@ These do not fail a test today.
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
   (``tb_bch_bm`` in ``make test-bch``).
-- ``sat_overflow_loss`` is the only top-level test of OVERFLOW, and it fills
-  the satellite FIFO by stopping the core clock, outside the stated clock
-  rates. No top-level test fills it at the stated rates with frames cut
-  short or dropped back to back (:doc:`interface`, Overflow).
+- ``sat_overflow_rate`` fills the satellite FIFO at the stated clock rates
+  with dropped one-cell frames, and ``sat_overflow_loss`` by stopping the
+  core clock. No top-level test fills it with frames cut short back to
+  back. ``sat_overflow_rate`` prints 9.1 core cycles for each frame start
+  dropped at the FIFO head in both builds (``DROP RATE``), where
+  :doc:`interface` (Overflow) gives about 3.5, and in trial runs of the
+  test with dropped frames of three and of four cells back to back the FIFO
+  overflowed too, while that section names frames of one or two cells. The
+  figure is printed, not checked.
 - The random mixes see neither a satellite frame's admission decision nor
   the freeing of a slot, so they check the cause of a drop (NO_SLOT or QUOTA)
   only where the port times bound the stream's slots on one side of its quota

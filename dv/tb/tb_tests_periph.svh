@@ -1564,6 +1564,125 @@ task automatic test_sat_overflow_loss();
   wait_idle(400, ok);
 endtask
 
+// an expected record of the case moved to a later index of its stream,
+// for frames that follow indices spent by drops the model does not list
+function automatic void expect_moved(int unsigned stream, int unsigned index, int unsigned offset);
+  int unsigned moved = (index + offset) & 'hFFFF;
+  cell_queue_t words;
+  words = u_score.expected[u_score.key(stream, index)];
+  words[0][15:0] = 16'(moved);
+  u_score.expected.delete(u_score.key(stream, index));
+  u_score.expected[u_score.key(stream, moved)] = words;
+  u_score.expect_record(stream, moved);
+endfunction
+
+// one-cell frames of an unmapped MODCOD at the port's rate, over every
+// stream field in turn; returns once each stream's UNMAPPED and OVERFLOW
+// drops add up to the frames it was sent, and the core cycles that took
+localparam int unsigned UNMAPPED_MODCOD = 100;
+
+task automatic sat_unmapped_burst(
+    input int unsigned count, ref int unsigned sent[STREAMS], ref int unsigned unmapped[STREAMS],
+    ref int unsigned overflow[STREAMS], output longint unsigned cycles, output bit ok);
+  longint unsigned start = core_cycles;
+  logic [31:0] value;
+  for (int unsigned n = 0; n < count; n++) begin
+    u_sat.push_cell(32'(n), u_sat.sideband(1'b1, UNMAPPED_MODCOD, n % STREAMS), 0);
+    sent[n%STREAMS]++;
+  end
+  wait_sat_sent(2 * count + 1000, ok);
+  if (!ok) return;
+  // the FIFO drains at its own pace after the port is done
+  for (int unsigned s = 0; s < STREAMS; s++) begin
+    ok = 1'b0;
+    for (int unsigned tries = 0; tries < 1000 && !ok; tries++) begin
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_UNMAPPED), value);
+      unmapped[s] = value;
+      read_reg(stream_reg(s, SC_DROPS + 4 * DROP_OVERFLOW), value);
+      overflow[s] = value;
+      ok = unmapped[s] + overflow[s] >= sent[s];
+      if (!ok) repeat (200) @(posedge clk);
+    end
+    tb_check_eq(64'(unmapped[s]) + 64'(overflow[s]), 64'(sent[s]), $sformatf(
+                "stream %0d: UNMAPPED and OVERFLOW drops of %0d frames sent", s, sent[s]));
+    tb_info($sformatf(
+            "stream %0d: %0d frames sent, %0d UNMAPPED, %0d OVERFLOW",
+            s,
+            sent[s],
+            unmapped[s],
+            overflow[s]
+            ));
+  end
+  cycles = core_cycles - start;
+endtask
+
+// dropped one-cell frames back to back fill the FIFO with the core clock at
+// its rate: a burst shorter than the FIFO loses nothing, and in a long one
+// each frame is one UNMAPPED or OVERFLOW drop of its stream with its index
+// spent; the case's frames then decode with the indices after them
+task automatic test_sat_overflow_rate();
+  localparam int unsigned SHORT_BURST = 2000;
+  localparam int unsigned LONG_BURST = 20000;
+  bit ok;
+  int unsigned sent[STREAMS];
+  int unsigned unmapped[STREAMS];
+  int unsigned overflow[STREAMS];
+  int unsigned overflow_total = 0;
+  int unsigned expected_drops[DROP_CAUSES];
+  longint unsigned cycles;
+  start_case("top_sat", 8, ok);
+  if (!ok) return;
+  u_axil.reg_check(modcod_reg(UNMAPPED_MODCOD), 0);
+  repeat (100) @(posedge clk);
+  foreach (sent[s]) sent[s] = 0;
+
+  sat_unmapped_burst(SHORT_BURST, sent, unmapped, overflow, cycles, ok);
+  if (!ok) return;
+  foreach (overflow[s])
+    tb_check_eq(64'(overflow[s]), 0, "OVERFLOW drops of a burst the FIFO holds");
+  tb_info($sformatf(
+          "DROP RATE %0d dropped frame starts in %0d core cycles, %.2f cycles each",
+          SHORT_BURST,
+          cycles,
+          real'(cycles) / real'(SHORT_BURST)
+          ));
+
+  sat_unmapped_burst(LONG_BURST, sent, unmapped, overflow, cycles, ok);
+  if (!ok) return;
+  foreach (overflow[s]) overflow_total += overflow[s];
+  tb_check(overflow_total != 0, "the FIFO never overflowed");
+  for (int unsigned s = 0; s < STREAMS; s++) begin
+    foreach (expected_drops[c]) expected_drops[c] = 0;
+    expected_drops[DROP_UNMAPPED] = unmapped[s];
+    expected_drops[DROP_OVERFLOW] = overflow[s];
+    check_drops(s, expected_drops);
+    u_axil.reg_check(stream_reg(s, SC_NEXT_INDEX), sent[s], 32'hFFFF);
+    u_axil.reg_check(stream_reg(s, SC_FRAMES_IN), 0);
+  end
+  u_axil.reg_check(REG_ERR_CAUSE, 32'h1 << ERRB_SAT_DROP,
+                   (32'h1 << ERRB_SAT_DROP) | (32'h1 << ERRB_SAT_PROTOCOL));
+
+  // the case's frames follow on the spent indices
+  foreach (frames[n]) expect_moved(frames[n].stream, frames[n].index, sent[frames[n].stream]);
+  foreach (frames[n]) begin
+    post_sat_frame(n, 0, 0, ok);
+    if (!ok) return;
+  end
+  collect_or_report(FRAME_CYCLES * frames.size(), ok);
+  if (!ok) return;
+  for (int unsigned s = 0; s < STREAMS; s++) begin
+    foreach (expected_drops[c]) expected_drops[c] = 0;
+    expected_drops[DROP_UNMAPPED] = unmapped[s];
+    expected_drops[DROP_OVERFLOW] = overflow[s];
+    check_drops(s, expected_drops);
+    u_axil.reg_check(stream_reg(s, SC_NEXT_INDEX), sent[s] + frames_of(s), 32'hFFFF);
+    u_axil.reg_check(stream_reg(s, SC_FRAMES_IN), frames_of(s));
+    u_axil.reg_check(stream_reg(s, SC_FRAMES_OUT), frames_of(s));
+  end
+  tb_check(u_sat.cells_lost == 0, "satellite cells presented while tready was low");
+  wait_idle(400, ok);
+endtask
+
 task automatic run_periph_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1581,6 +1700,7 @@ task automatic run_periph_test(input string name, output bit found);
     "random_full": test_random_full();
     "powerup_a", "powerup_b", "powerup_c": test_case_frames("top_mixed");
     "sat_overflow_loss": test_sat_overflow_loss();
+    "sat_overflow_rate": test_sat_overflow_rate();
     default: found = 1'b0;
   endcase
 endtask

@@ -15,6 +15,7 @@ TOP_TESTS += \
 	powerup_a \
 	powerup_b \
 	powerup_c \
-	sat_overflow_loss
+	sat_overflow_loss \
+	sat_overflow_rate
 # these start the design from a random state drawn from their own seed
 TOP_STATE_TESTS += powerup_a powerup_b powerup_c

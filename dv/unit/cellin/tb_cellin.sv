@@ -451,6 +451,29 @@ module tb_cellin #(
     s_axis_tvalid <= 1'b0;
   endtask
 
+  // frame starts of the given stream fields back to back, each followed by
+  // cells - 1 more cells, from one loop; Verilator's scheduler loses the
+  // first cell of a sat_send call made from a loop
+  task automatic sat_send_starts(int fields[$], int cells, int modcod);
+    foreach (fields[n]) begin
+      for (int index = 0; index < cells; index++) begin
+        s_axis_tvalid <= 1'b1;
+        s_axis_tdata  <= cell_value(fields[n], n, index);
+        s_axis_tuser  <= {3'(fields[n]), 7'(modcod), index == 0};
+        @(posedge sat_clk);
+      end
+    end
+    s_axis_tvalid <= 1'b0;
+  endtask
+
+  // cells presented at the port, so a test can tell that each cell it sent
+  // was there
+  int unsigned sat_cells_presented = 0;
+
+  always @(posedge sat_clk) begin
+    if (s_axis_tvalid) sat_cells_presented++;
+  end
+
   task automatic sat_stray_cell();
     s_axis_tvalid <= 1'b1;
     s_axis_tdata  <= 32'h1234_5678;

@@ -480,6 +480,95 @@ task automatic test_sat_core_clock_stopped();
   end_test();
 endtask
 
+// the drops that a field's lost frame starts give, as the port counts them
+// modulo 65,536
+function automatic int lost_drops(int lost);
+  return lost % 65536;
+endfunction
+
+task automatic test_sat_crossing_counts();
+  localparam int unsigned CROSSING_CELLS = 8;
+  localparam int unsigned WRAPPED_STARTS = 65538;
+  int fields[$];
+  int lost_of[8];
+  int protocol_starts;
+  int assembly;
+  int wrapped;
+  int first;
+  int unsigned presented;
+  logic [31:0] sent[$];
+  logic [31:0] sent_ok[$];
+  logic [31:0] sent_last[$];
+  begin_test("sat_crossing_loss_counts");
+  // with the core clock held, the crossing keeps the first cells of a frame
+  // and the port counts every frame start lost behind them by its stream
+  // field, several to a field, and in the small build one whose field is
+  // STREAMS or more (a protocol error, no drop and no index)
+  if (STREAMS > 2) fields = '{3, 1, 3, 6, 1, 1, 0};
+  else fields = '{1, 0, 2, 1, 1, 0};
+  foreach (lost_of[s]) lost_of[s] = 0;
+  protocol_starts = 0;
+  foreach (fields[n]) begin
+    if (fields[n] < int'(STREAMS)) lost_of[fields[n]]++;
+    else protocol_starts++;
+  end
+  assembly  = sat_stream(2);
+  presented = sat_cells_presented;
+  @(negedge clk);
+  core_clock_run = 1'b0;
+  sat_frame_cells(assembly, 0, 100, sent);
+  sat_send_starts(fields, 2, 0);
+  repeat (4) @(posedge sat_clk);
+  core_clock_run = 1'b1;
+  if (sat_cells_presented - presented != 100 + 2 * fields.size()) begin
+    error($sformatf(
+          "%0d cells presented, %0d sent", sat_cells_presented - presented, 100 + 2 * fields.size()
+          ));
+  end
+  wait_idle();
+  check_sat_frame(assembly, 0, sent, 1, CROSSING_CELLS);
+  expect_event(EVT_DROP, assembly, DROP_OVERFLOW);
+  for (int s = 0; s < int'(STREAMS); s++) begin
+    repeat (lost_drops(lost_of[s])) expect_event(EVT_DROP, s, DROP_OVERFLOW);
+    next_index[s] += lost_of[s];
+  end
+  if (err_counts[2] != protocol_starts) begin
+    error($sformatf("%0d protocol pulses, expected %0d", err_counts[2], protocol_starts));
+  end
+  if (err_counts[1] == 0) error("no satellite drop error pulse");
+  sat_frame_cells(sat_stream(1), 0, frame_cells(0, 0), sent_ok);
+  wait_idle();
+  check_sat_frame(sat_stream(1), 0, sent_ok);
+  expect_quiet();
+
+  // 65,538 frame starts of one field lost behind another frame give two
+  // drops, and the next frame of that field takes index 65,538 on
+  wrapped = sat_stream(1);
+  first   = sat_stream(3);
+  fields.delete();
+  repeat (WRAPPED_STARTS) fields.push_back(wrapped);
+  presented = sat_cells_presented;
+  @(negedge clk);
+  core_clock_run = 1'b0;
+  sat_frame_cells(first, 0, 100, sent);
+  sat_send_starts(fields, 1, 0);
+  repeat (4) @(posedge sat_clk);
+  core_clock_run = 1'b1;
+  if (sat_cells_presented - presented != 100 + WRAPPED_STARTS) begin
+    error($sformatf(
+          "%0d cells presented, %0d sent", sat_cells_presented - presented, 100 + WRAPPED_STARTS));
+  end
+  wait_idle();
+  check_sat_frame(first, 0, sent, 1, CROSSING_CELLS);
+  expect_event(EVT_DROP, first, DROP_OVERFLOW);
+  repeat (lost_drops(WRAPPED_STARTS)) expect_event(EVT_DROP, wrapped, DROP_OVERFLOW);
+  next_index[wrapped] += WRAPPED_STARTS;
+  sat_frame_cells(wrapped, 0, frame_cells(0, 0), sent_last);
+  wait_idle();
+  check_sat_frame(wrapped, 0, sent_last);
+  end_test();
+endtask
+
 task automatic test_sat_stream_field();
   logic [31:0] sent[$];
   logic [31:0] sent_ok[$];
@@ -1210,6 +1299,7 @@ initial begin
   test_sat_overflow();
   test_sat_lost_starts();
   test_sat_core_clock_stopped();
+  test_sat_crossing_counts();
   test_sat_stream_field();
   test_sat_reset();
   test_sat_reset_in_table();
