@@ -57,6 +57,23 @@ fail when a record comes later than the testbench's bound (see the known
 issues). Every one of them failed on the sequencer before it took such runs
 as whole and passes now.
 
+The decoder bench also runs the descriptor limits of :doc:`interface` at
+their edges. A run of four occurrences of a group in a layer, 135 layers and
+a layer of degree 32 decode, and a run of five, 136 layers (with LAYERS 136)
+and a degree of 33 end with TABLE, each followed at once by a good frame
+(``run_*``, ``layers_*``, ``degree_*``). Behind a CAP 1 frame or a bypass
+frame, whose successor is fetched ahead, frames whose lists break a rule
+among their first entries end with TABLE and the frames behind them decode
+(``*_ahead``, ``group_late``, ``fault_next``). The model's descriptor check
+must name the intended rule for every one of these lists, or the generator
+stops. In the large build a shift of 360, a repeat flag on another group, a
+run of five and a three-entry list without LAST_IN_LAYER are found while the
+frame is still fetched ahead, and those frames fail unless the bench sees
+that. A group's second touch and a layer past LAYERS are found there only
+once the frame is taken (in the small build while it is fetched ahead), and
+a group past N / 360 at entry 20 always after it, so those carry no such
+check.
+
 Time deinterleaver bench
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

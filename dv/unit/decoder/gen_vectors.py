@@ -28,7 +28,7 @@ GROUPS_NORMAL = 180
 GROUPS_SHORT = 45
 DESC_DEPTH = 16384
 FRAME_WORDS = 24
-MAX_FRAMES = 96
+MAX_FRAMES = 128
 NAME_CHARS = 12
 # small graphs (layers of variables) and LLRs for which normalized min-sum
 # (6/8) converges and then changes a hard decision in the next iteration's
@@ -226,6 +226,48 @@ def model_code(descs, groups, mode, param):
         group=np.array([d.group for d in descs]), shift=np.array([d.shift for d in descs]),
         last=np.array([d.last for d in descs]), staircase=np.array([d.stair for d in descs]),
         repeat=np.array([d.repeat for d in descs]), t=0, m=0, ms_mode=mode, ms_param=param)
+
+
+def run_code(rng, count):
+    """Five layers over the 45 short groups; layer 0 opens with a run of
+    group 0 count times (its repeats flagged), then groups 1 to 8."""
+    layout = [[0] * count + list(range(1, 9))]
+    layout += [list(range(9 + 9 * j, 18 + 9 * j)) for j in range(4)]
+    descs = []
+    for layer in layout:
+        shifts = rng.choice(CIRC, size=len(layer), replace=False)
+        for position, (group, shift) in enumerate(zip(layer, shifts)):
+            repeat = position > 0 and group == layer[position - 1]
+            descs.append(Desc(group, int(shift), repeat=repeat))
+        descs[-1].last = True
+    return descs
+
+
+def layers_code(rng, count):
+    """count layers of two entries each over the 45 short groups."""
+    descs = []
+    for layer in range(count):
+        shifts = rng.choice(CIRC, size=2, replace=False)
+        descs.append(Desc(layer % GROUPS_SHORT, int(shifts[0])))
+        descs.append(Desc((layer + 7) % GROUPS_SHORT, int(shifts[1]), last=True))
+    return descs
+
+
+def degree_code(rng, degree):
+    """Five layers over the 45 short groups, the first of degree entries."""
+    layout = [list(range(degree)), list(range(degree, 45)) + list(range(0, 4)), list(range(4, 19)),
+              list(range(19, 34)), list(range(34, 45)) + list(range(0, 4))]
+    descs = []
+    for layer in layout:
+        for group in layer:
+            descs.append(Desc(group, int(rng.integers(CIRC))))
+        descs[-1].last = True
+    return descs
+
+
+def model_fault(descs, groups):
+    """The first descriptor rule that the model finds broken, or an empty string."""
+    return model_codes.descriptor_fault(model_code(descs, groups, 0, 6))
 
 
 def model_agrees(descs, groups, llr, cap, budget, free, mode, param, expect):
@@ -599,6 +641,77 @@ def directed(vs, rng):
     vs.add("chain_bad", "bad_first", noisy("short", 8, 0.3), 20, kind="error", no_gap=True,
            cover=COVER_FAULT_AHEAD)
     vs.add("chain_next", "short", noisy("short", 8, 0.4), 20, no_gap=True)
+
+    # the limits of a layer's run, of the layer count and of a layer's
+    # degree, each met by a list that decodes and passed by one that ends
+    # with TABLE, which a good frame follows at once
+    limits = [("run_four", run_code(rng, 4), 5, ""),
+              ("run_five", run_code(rng, 5), 5, "a group more than four times in a layer"),
+              ("layers_135", layers_code(rng, 135), 135, ""),
+              ("layers_136", layers_code(rng, 136), 136, "more than 135 layers"),
+              ("degree_32", degree_code(rng, 32), 5, ""),
+              ("degree_33", degree_code(rng, 33), 5, "layer degree above 32")]
+    for name, descs, layers, fault in limits:
+        found = model_fault(descs, GROUPS_SHORT)
+        assert found == fault, f"{name}: the model finds '{found}'"
+        vs.place(name, descs, GROUPS_SHORT, layers)
+        if fault:
+            vs.add(name, name, noisy("short", 8, 0.3), 20, kind="error")
+            vs.add("limit_next", "short", noisy("short", 8, 0.4), 20, no_gap=True)
+        else:
+            vs.add(name, name, random_llr(rng, GROUPS_SHORT), 2)
+
+    # table errors among the first descriptors of a frame that is fetched
+    # ahead behind a cap stop or a bypass pass, and one past them; each is
+    # held until its frame is taken, and the frame behind decodes
+    def entry_shift(descs):
+        descs[2].shift = CIRC
+
+    def entry_repeat(descs):
+        assert descs[1].group != descs[0].group
+        descs[1].repeat = True
+
+    def entry_run(descs):
+        for entry in range(1, 5):
+            descs[entry].group = descs[0].group
+            descs[entry].repeat = True
+            descs[entry].shift = (descs[0].shift + 71 * entry) % CIRC
+
+    def entry_twice(descs):
+        descs[3].group = descs[0].group
+        descs[3].repeat = False
+
+    def entry_late(descs):
+        descs[20].group = GROUPS_SHORT
+
+    layer0 = split_layers(short)[0]
+    opening = {short[k].group for k in layer0[:5]}
+    assert len(opening) == 5 and not any(short[k].repeat for k in layer0[:5])
+    assert all(short[k].group not in opening for k in layer0[5:])
+    ahead = [("shift_ahead", faulty(entry_shift), 5, "shift above 359"),
+             ("repeat_ahead", faulty(entry_repeat), 5, "repeat flag on a different group"),
+             ("run_ahead", faulty(entry_run), 5, "a group more than four times in a layer"),
+             ("twice_ahead", faulty(entry_twice), 5,
+              "non-adjacent repeat of group %d" % short[0].group),
+             ("nolast_ahead", [Desc(0, 10), Desc(1, 20), Desc(2, 30)], 1,
+              "final entry without LAST_IN_LAYER"),
+             ("layers_ahead", [Desc(0, 10), Desc(1, 20, last=True), Desc(2, 30),
+                               Desc(3, 40, last=True)], 1, ""),
+             ("group_late", faulty(entry_late), 5, "group at or above N / 360")]
+    for number, (name, descs, layers, fault) in enumerate(ahead):
+        found = model_fault(descs, GROUPS_SHORT)
+        assert found == fault, f"{name}: the model finds '{found}'"
+        vs.place(name, descs, GROUPS_SHORT, layers)
+        if number % 2:
+            vs.add("ahead_bypass", "short", noisy("short", 8, 0.5), 20, kind="bypass", no_gap=True)
+        else:
+            vs.add("ahead_cap", "short", random_llr(rng, GROUPS_SHORT), 1, no_gap=True)
+        # the large build finds a group's second touch and a layer past
+        # LAYERS only once the frame is taken, as the interface allows
+        found_ahead = name not in ("group_late", "twice_ahead", "layers_ahead")
+        cover = COVER_FAULT_AHEAD if found_ahead else 0
+        vs.add(name, name, noisy("short", 8, 0.3), 20, kind="error", no_gap=True, cover=cover)
+    vs.add("fault_next", "short", noisy("short", 8, 0.4), 20, no_gap=True)
 
     # the same last pass with nothing sent behind it
     vs.add("strand_end", "strand", random_llr(rng, GROUPS_SHORT), 1, cover=COVER_STRAND)

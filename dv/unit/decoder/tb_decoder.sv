@@ -4,7 +4,7 @@ module tb_decoder
     parameter int unsigned LANES = 360
 );
 
-  localparam int unsigned MAX_FRAMES = 96;
+  localparam int unsigned MAX_FRAMES = 128;
   localparam int unsigned FRAME_WORDS = 24;
   localparam int unsigned SUBSLOTS = 1 << SUBSLOT_W;
   localparam int unsigned WATCHDOG = 200000;
