@@ -217,10 +217,15 @@ These do not fail a test today.
   a strided band of ``Q = 135`` together, each with its next frame
   started, leave 270 parity chunks for about 265 push slots before the
   earlier next frame's parity, so its parity beat may be held for some
-  cycles. Two frames aborted after their table words back to back behind
-  such a drain hold the input for up to about 70 cycles at the second
-  abort, which refuses cells only if the other lane sends them meanwhile.
-  Neither case was run, and the figures are worked out, not measured.
+  cycles. That case was not run, and its figures are worked out, not
+  measured. Two frames aborted after their table words back to back behind
+  such a drain hold the input at the second abort, worked out as up to
+  about 70 cycles, which refuses cells only if the other lane sends them
+  meanwhile. In the input-path bench's ``abort_behind_drain_lanes`` at full
+  pool rate (seed 110) such second aborts on both lanes held the input for
+  42 cycles in all and refused 8 cells of the other lane. The records
+  stayed right, and cells refused there wait in the satellite FIFO or the
+  memory lane.
 - A lane's drain with its next strided frame started takes turns with the
   other lane's strided reads inside a frame, so that those reads keep ahead
   of their writer. Beside a strided band of the other lane of more than

@@ -165,6 +165,16 @@ ends the memory lane with the aborted frame. ``parity_drain_lanes`` and
 parity drain priority and the spare closer, and the listed seeds are among
 those that did.
 
+``abort_behind_drain_lanes`` closes a band of ``Q = 135`` on each lane and
+sends that lane's next two frames, each ended after its table words, at full
+rate behind it (CELL_COUNT and CODE_INVALID on the memory lane, drops on the
+satellite lane), so that the second closes while the band still drains. A
+read error and a drop after a few cells and good frames of both lanes
+follow. Its run at full pool rate fails unless a close waits for its lane's
+previous close on each lane (``expect_stall`` 128). The aborts of
+``abort_behind_drain_next`` come at half the lane's rate, and in its runs of
+seeds 90 and 100 no close waited for the lane's previous close.
+
 ``drain_beside_strided`` drains a band of ``Q = 135`` on the memory lane
 while the satellite lane reads a strided frame of ``Q = 13`` at full rate.
 With the draining lane's chunks ahead of every parity chunk of the other lane

@@ -39,7 +39,8 @@ INPATH_VFLAGS := --binary $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-l
 # column-row slot-full stall, 4 header held for a lane's last cells, 8 close
 # held for the column setup, 16 a close's part word flushed as the next frame
 # starts, 32 a close held while the lane's previous close drains, 64 a drain
-# that ends after the next frame's start and before its first parity llr).
+# that ends after the next frame's start and before its first parity llr, 128
+# such a held close on each lane).
 # The mutant runs stop at the first failing run, so the runs that failed
 # first under the mutants of the table come first
 INPATH_RUNS := \
@@ -86,6 +87,8 @@ INPATH_RUNS := \
   abort_behind_drain:80:+no_stall=1 \
   abort_behind_drain_next:90:+ready=50+hold=3000+gap=10 \
   abort_behind_drain_next:100:+no_stall=1 \
+  abort_behind_drain_lanes:110:+expect_stall=160 \
+  abort_behind_drain_lanes:111:+ready=60+hold=3000+gap=10 \
   rot_short:46:+ready=60+hold=3000+gap=10 \
   rot_normal:47:+no_stall=1 \
   rot_lanes:48:+no_stall=1 \

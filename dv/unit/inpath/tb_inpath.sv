@@ -280,6 +280,7 @@ module tb_inpath;
   int stall_queue;
   int stall_hazard;
   int stall_close;
+  int stall_close_lane[2];
   int stall_column;
   int stall_header;
   int stall_setup;
@@ -293,6 +294,7 @@ module tb_inpath;
       if (u_bitdi.closes_s0 && u_bitdi.closer_pending[u_bitdi.lane_s0]
           && !(u_bitdi.in_beat_s0.kind == LBEAT_ABORT && u_bitdi.closer_spare[u_bitdi.lane_s0])) begin
         stall_close++;
+        stall_close_lane[u_bitdi.lane_s0]++;
       end
       if (u_bitdi.in_beat_s0.kind == LBEAT_HDR && u_bitdi.colrow_cells_pending[u_bitdi.lane_s0]) begin
         stall_header++;
@@ -616,6 +618,12 @@ module tb_inpath;
     if (expect_stall[5] && stall_close == 0) fail("no close waited for the lane's previous close");
     if (expect_stall[6] && drain_before_parity == 0)
       fail("no drain ended before the next frame's first parity llr");
+    if (expect_stall[7] && (stall_close_lane[0] == 0 || stall_close_lane[1] == 0))
+      fail($sformatf(
+           "a close waited for its lane's previous close %0d times on the memory lane and %0d on the satellite lane",
+           stall_close_lane[0],
+           stall_close_lane[1]
+           ));
     $display(
         "bit deinterleaver stall cycles: queue %0d, tile %0d, close %0d, column %0d, header %0d, setup %0d",
         stall_queue, stall_hazard, stall_close, stall_column, stall_header, stall_setup);
