@@ -283,6 +283,13 @@ These do not fail a test today.
   test with dropped frames of three and of four cells back to back the FIFO
   overflowed too, while that section names frames of one or two cells. The
   figure is printed, not checked.
+- Under Verilator 5.052 each call of the cell-input bench's ``sat_send``
+  made from a loop, after the loop's first, loses its first cell, and a
+  reduced case shows the same for any task that ends by writing ``tvalid``
+  low with a nonblocking assignment. The bench's tests call it as separate
+  statements, and ``sat_crossing_loss_counts`` sends its lists of frame
+  starts from one loop (``sat_send_starts``) and fails unless the port saw
+  every cell it sent.
 - The random mixes see neither a satellite frame's admission decision nor
   the freeing of a slot, so they check the cause of a drop (NO_SLOT or QUOTA)
   only where the port times bound the stream's slots on one side of its quota
