@@ -35,8 +35,8 @@ module mgz_seq
   localparam int unsigned LSEQ_W = 3;
   localparam int unsigned BUF_DEPTH = 8;
   localparam int unsigned BUF_W = $clog2(BUF_DEPTH + 1);
-  localparam int unsigned SLOT_W = $clog2(BUF_DEPTH);
   localparam int unsigned WINDOW = 4;
+  localparam int unsigned PICK_W = $clog2(WINDOW);
   localparam int unsigned RUN_W = $clog2(BUF_DEPTH + 1);
   localparam int unsigned INFLIGHT_W = $clog2(64 * WORDS + 1);
   localparam int unsigned LAYERS_W = 5;
@@ -107,7 +107,7 @@ module mgz_seq
 
   // issue state
   logic cont_q;
-  logic [SLOT_W-1:0] cont_slot_q;
+  logic [PICK_W-1:0] cont_slot_q;
   logic [1:0] quarter_q;
   logic [RUN_W-1:0] run_left_q;
   logic layer_open_q;
@@ -125,6 +125,7 @@ module mgz_seq
   /* verilator lint_on UNUSEDSIGNAL */
   logic [GROUP_SPAN-1:0] busy_stay;
   mgz_issue_t held_q;
+  mgz_issue_t issue_q;
 
   // notices from the core
   logic notice_write;
@@ -148,10 +149,13 @@ module mgz_seq
   logic [WINDOW-1:0] slot_busy_q;
   logic [WINDOW-1:0][RUN_W-1:0] run_len;
   logic pick_valid;
-  logic [SLOT_W-1:0] pick;
+  logic [PICK_W-1:0] pick;
+  logic [WINDOW-1:0] pick_onehot;
+  logic [WINDOW-1:0] pick_onward;
 
   logic [WINDOW-1:0][GROUP_W-1:0] slot_group;
   logic [WINDOW-1:0] slot_fresh;
+  logic [WINDOW-1:0] slot_untouched_q;
   logic [BUF_DEPTH-1:0][LSEQ_W-1:0] entry_lseq;
   logic [BUF_DEPTH-1:0] entry_repeat;
   logic [BUF_DEPTH-1:0] entry_last_in_layer;
@@ -168,7 +172,7 @@ module mgz_seq
     end
     for (int slot = 0; slot < WINDOW; slot++) begin
       slot_group[slot] = buf_q[slot].desc.group;
-      slot_fresh[slot] = (BUF_W'(slot) < buf_count_q) && !touched_span[slot_group[slot]];
+      slot_fresh[slot] = (BUF_W'(slot) < buf_count_q) && slot_untouched_q[slot];
     end
   end
 
@@ -190,13 +194,16 @@ module mgz_seq
       .run_len            (run_len),
       .run_whole          (run_whole),
       .pick_valid         (pick_valid),
-      .pick               (pick)
+      .pick               (pick),
+      .pick_onehot        (pick_onehot),
+      .pick_onward        (pick_onward)
   );
 
   // issue decision
   logic hold;
   logic conv_front;
-  logic [SLOT_W-1:0] slot_now;
+  logic [PICK_W-1:0] slot_now;
+  logic [WINDOW-1:0] now_onehot;
   // the layer sequence number of the chosen entry is not needed past the scan
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t entry_now;
@@ -208,9 +215,13 @@ module mgz_seq
   logic select_stop;
   mgz_stop_e select_cause;
   logic stall;
+  logic issue_open;
+  logic start_open;
   logic go;
   logic remove;
   logic [RUN_W-1:0] left_now;
+  logic [RUN_W-1:0] pick_left;
+  logic pick_fresh;
   logic last_quarter;
   mgz_issue_t issue_n;
   logic issue_n_layer_last;
@@ -224,12 +235,23 @@ module mgz_seq
   assign hold = squash_q | squash_n | conv_front;
 
   assign slot_now    = cont_q ? cont_slot_q : pick;
-  assign entry_now   = buf_q[slot_now];
   assign quarter_now = cont_q ? quarter_q : 2'd0;
   assign last_quarter = (quarter_now == 2'(WORDS - 1));
   assign opens_layer = !layer_open_q;
   assign opens_iter  = opens_layer && (entry_now.layer == '0);
   assign started_after = front_q.started + ITER_W'(opens_iter && !cont_q);
+
+  // a run and a pick both sit in the window's first slots, so the entry is
+  // selected there by a one-hot rather than by the encoded slot
+  always_comb begin
+    entry_now = '0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      now_onehot[slot] = cont_q ? (cont_slot_q == PICK_W'(slot)) : pick_onehot[slot];
+      if (now_onehot[slot]) begin
+        entry_now = entry_now | buf_q[slot];
+      end
+    end
+  end
 
   // the stop is decided in the cycle after an iteration's last issue, so
   // that the next frame never waits on the group of the first circulant
@@ -292,10 +314,23 @@ module mgz_seq
   end
 
   assign window_fresh = slot_fresh != '0;
-  assign go = front_valid_q && running_q && !hold &&
-      (cont_q || (pick_valid && !select_stop && !stall && !(ft_hold_q && window_fresh)));
+  assign issue_open = front_valid_q && running_q && !hold;
+  assign start_open = !select_stop && !stall && !(ft_hold_q && window_fresh);
+  assign go = issue_open && (cont_q || (pick_valid && start_open));
   assign remove = go && last_quarter;
-  assign left_now = cont_q ? run_left_q : run_len[pick[$clog2(WINDOW)-1:0]] - 1'b1;
+  assign left_now = cont_q ? run_left_q : pick_left;
+
+  // the picked run's length and first-touch flag through the one-hot
+  always_comb begin
+    pick_left  = '0;
+    pick_fresh = 1'b0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      if (pick_onehot[slot]) begin
+        pick_left  = pick_left | (run_len[slot] - 1'b1);
+        pick_fresh = pick_fresh | slot_fresh[slot];
+      end
+    end
+  end
 
   always_comb begin
     issue_n = held_q;
@@ -318,7 +353,7 @@ module mgz_seq
       issue_n.first_iter   = (started_after == ITER_W'(1));
       // a first occurrence is always picked from the window's first slots,
       // and a run goes on with the flag of its first occurrence
-      issue_n.first_touch  = cont_q ? held_q.first_touch : slot_fresh[pick[$clog2(WINDOW)-1:0]];
+      issue_n.first_touch  = cont_q ? held_q.first_touch : pick_fresh;
     end
     issue_n.iter_last = iter_end_now && last_quarter;
   end
@@ -506,9 +541,33 @@ module mgz_seq
   // window storage: the issued entry leaves and the rest close up behind it
   logic flush;
   logic window_flush;
+  logic cont_last;
+  logic [BUF_DEPTH-1:0] slot_shift;
+  logic [BUF_DEPTH-1:0] arrive_moved;
+  logic [BUF_DEPTH-1:0] arrive_kept;
 
   assign flush        = front_halt | accept;
   assign window_flush = fetch_stop | fetch_start;
+  assign cont_last    = (quarter_q == 2'(WORDS - 1));
+
+  // The shift enable of a slot is remove && (slot >= slot_now), rebuilt from
+  // the scan's masks and from flops so that neither the encoded slot nor go
+  // sits ahead of it. The arrival slot, buf_count_q - remove, is folded into
+  // the data of both outcomes, which is exact because the issued entry always
+  // sits in a filled slot (a_issue_filled). The last slot has nothing to
+  // move up and holds.
+  always_comb begin
+    for (int slot = 0; slot < BUF_DEPTH; slot++) begin
+      logic pick_from;
+      logic cont_from;
+      pick_from = (slot < WINDOW) ? pick_onward[slot%WINDOW] : pick_valid;
+      cont_from = (slot >= WINDOW) || (PICK_W'(slot) >= cont_slot_q);
+      slot_shift[slot] = issue_open &&
+          (cont_q ? (cont_last && cont_from) : ((WORDS == 1) && start_open && pick_from));
+      arrive_moved[slot] = arrive_any && (BUF_W'(slot + 1) == buf_count_q);
+      arrive_kept[slot] = arrive_any && (BUF_W'(slot) == buf_count_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -524,45 +583,111 @@ module mgz_seq
   // are dropped by the count, which keeps the checks off the storage enables
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < BUF_DEPTH; slot++) begin
-      if (remove && (SLOT_W'(slot) >= slot_now) && (slot + 1 < BUF_DEPTH)) begin
-        buf_q[slot] <= buf_q[(slot+1)%BUF_DEPTH];
-      end
-      if (arrive_any && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
+      if (slot_shift[slot]) begin
+        if (arrive_moved[slot]) begin
+          buf_q[slot] <= arrive_entry;
+        end else if (slot + 1 < BUF_DEPTH) begin
+          buf_q[slot] <= buf_q[(slot+1)%BUF_DEPTH];
+        end
+      end else if (arrive_kept[slot]) begin
         buf_q[slot] <= arrive_entry;
       end
     end
   end
 
-  // busy flags of the window's first slots, registered so that the group
-  // lookup stays out of the issue loop; each slot takes the flag of the entry
-  // that it holds in the next cycle, as the storage above moves it
+  // busy and untouched flags of the window's first slots, registered so that
+  // the group lookups stay out of the issue loop; each slot takes the flags
+  // of the entry that it holds in the next cycle, as the storage above moves
+  // it
   logic [WINDOW:0] source_busy;
   logic arrive_busy;
   logic [WINDOW-1:0] slot_busy_n;
+  logic touch_now;
+  logic touch_pending_q;
+  logic [WINDOW:0] source_untouched;
+  logic arrive_untouched;
+  logic [WINDOW-1:0] slot_untouched_n;
+
+  // An entry meets the issued group when go && group == issue_n.group. The
+  // groups are compared pairwise from flops and the pick's one-hot selects
+  // the comparison, and a run compares with its own group, so that the
+  // entry_now select stays off this path.
+  logic [GROUP_W-1:0] run_group;
+  logic [WINDOW:0][WINDOW-1:0] group_same;
+  logic [WINDOW-1:0] arrive_same;
+  logic [WINDOW:0] source_hit;
+  logic arrive_hit;
+
+  assign run_group = (quarter_q == 2'd0) ? buf_q[cont_slot_q].desc.group : held_q.group;
+  assign touch_now = !(flush || squash_q) && (quarter_now == 2'd0);
 
   always_comb begin
     for (int slot = 0; slot <= WINDOW; slot++) begin
-      source_busy[slot] = busy_stay[buf_q[slot].desc.group] ||
-          (go && (buf_q[slot].desc.group == issue_n.group));
-    end
-    arrive_busy = busy_stay[arrive_entry.desc.group] ||
-        (go && (arrive_entry.desc.group == issue_n.group));
-    for (int slot = 0; slot < WINDOW; slot++) begin
-      slot_busy_n[slot] = source_busy[slot];
-      if (remove && (SLOT_W'(slot) >= slot_now)) begin
-        slot_busy_n[slot] = source_busy[slot+1];
+      for (int other = 0; other < WINDOW; other++) begin
+        if (other < slot) begin
+          group_same[slot][other] = (buf_q[slot].desc.group == buf_q[other].desc.group);
+        end else begin
+          group_same[slot][other] = (slot == other);
+        end
       end
-      if (arrive_any && (BUF_W'(slot) == buf_count_q - BUF_W'(remove))) begin
-        slot_busy_n[slot] = arrive_busy;
+    end
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      for (int other = slot + 1; other < WINDOW; other++) begin
+        group_same[slot][other] = group_same[other][slot];
+      end
+      arrive_same[slot] = (arrive_entry.desc.group == buf_q[slot].desc.group);
+    end
+
+    for (int slot = 0; slot <= WINDOW; slot++) begin
+      source_hit[slot] = issue_open && (cont_q ? (buf_q[slot].desc.group == run_group) :
+          (start_open && ((pick_onehot & group_same[slot]) != '0)));
+      source_busy[slot] = busy_stay[buf_q[slot].desc.group] || source_hit[slot];
+      source_untouched[slot] = accept || (!touched_span[buf_q[slot].desc.group] &&
+          !(touch_pending_q && (buf_q[slot].desc.group == issue_q.group)) &&
+          !(touch_now && source_hit[slot]));
+    end
+    arrive_hit = issue_open && (cont_q ? (arrive_entry.desc.group == run_group) :
+        (start_open && ((pick_onehot & arrive_same) != '0)));
+    arrive_busy = busy_stay[arrive_entry.desc.group] || arrive_hit;
+    arrive_untouched = accept || (!touched_span[arrive_entry.desc.group] &&
+        !(touch_pending_q && (arrive_entry.desc.group == issue_q.group)) &&
+        !(touch_now && arrive_hit));
+
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      if (slot_shift[slot]) begin
+        slot_busy_n[slot] = arrive_moved[slot] ? arrive_busy : source_busy[slot+1];
+        slot_untouched_n[slot] = arrive_moved[slot] ? arrive_untouched : source_untouched[slot+1];
+      end else begin
+        slot_busy_n[slot] = arrive_kept[slot] ? arrive_busy : source_busy[slot];
+        slot_untouched_n[slot] = arrive_kept[slot] ? arrive_untouched : source_untouched[slot];
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_busy_q <= '0;
+      slot_busy_q      <= '0;
+      slot_untouched_q <= '0;
     end else begin
-      slot_busy_q <= slot_busy_n;
+      slot_busy_q      <= slot_busy_n;
+      slot_untouched_q <= slot_untouched_n;
+    end
+  end
+
+  // A first-quarter issue marks its group touched a cycle later, from the
+  // output register, which keeps go off the enables of the touched flags.
+  // The readers above add the pending mark.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touch_pending_q <= 1'b0;
+      touched_q       <= '0;
+    end else begin
+      touch_pending_q <= go && touch_now;
+      if (accept) begin
+        touched_q <= '0;
+      end else if (touch_pending_q) begin
+        touched_q[issue_q.group] <= 1'b1;
+      end
     end
   end
 
@@ -577,7 +702,6 @@ module mgz_seq
       lil_issued_q   <= 1'b0;
       final_issued_q <= 1'b0;
       iter_closed_q  <= 1'b0;
-      touched_q      <= '0;
     end else if (flush || squash_q) begin
       cont_q         <= 1'b0;
       quarter_q      <= '0;
@@ -585,9 +709,6 @@ module mgz_seq
       lil_issued_q   <= 1'b0;
       final_issued_q <= 1'b0;
       iter_closed_q  <= 1'b0;
-      if (accept) begin
-        touched_q <= '0;
-      end
     end else if (go) begin
       cont_slot_q <= slot_now;
       if (!last_quarter) begin
@@ -602,9 +723,8 @@ module mgz_seq
         run_left_q <= left_now - 1'b1;
       end
       if (quarter_now == 2'd0) begin
-        layer_open_q <= 1'b1;
+        layer_open_q  <= 1'b1;
         iter_closed_q <= 1'b0;
-        touched_q[entry_now.desc.group] <= 1'b1;
       end
       if (remove) begin
         iter_closed_q <= iter_end_now;
@@ -629,7 +749,6 @@ module mgz_seq
 
   // outputs
   logic issue_valid_q;
-  mgz_issue_t issue_q;
 
   // A first-touch run reads the pool once, in its first cycle. The later
   // quarters and repeats of the run take the same group, which the pool holds.

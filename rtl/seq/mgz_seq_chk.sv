@@ -10,6 +10,7 @@ module mgz_seq_chk
     parameter int unsigned INFLIGHT_W = 7,
     parameter int unsigned LAYERS_W = 5,
     parameter int unsigned WINDOW = 4,
+    parameter int unsigned PICK_W = 2,
     parameter int unsigned BUF_W = 4,
     parameter int unsigned GROUP_SPAN = 1 << GROUP_W
 ) (
@@ -43,6 +44,11 @@ module mgz_seq_chk
     input logic                                          fetch_faulted,
     input logic            [           1:0]              fetch_inflight,
     input logic            [    WINDOW-1:0]              slot_busy,
+    input logic            [    WINDOW-1:0]              slot_untouched,
+    input logic            [GROUP_SPAN-1:0]              touched,
+    input logic                                          touch_pending,
+    input logic            [   GROUP_W-1:0]              touch_group,
+    input logic            [    PICK_W-1:0]              slot_now,
     input logic            [    WINDOW-1:0][GROUP_W-1:0] slot_group,
     input logic            [     BUF_W-1:0]              buf_count,
     input logic            [GROUP_SPAN-1:0]              busy,
@@ -175,12 +181,24 @@ module mgz_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     notice_write |-> (ldpc_seq_wb.group < GROUP_W'(GROUPS)));
 
-  // the registered busy flag of each window slot in use is that of its group
+  // the registered busy and untouched flags of each window slot in use are
+  // those of its group, the untouched flag with the group marked touched a
+  // cycle late
   for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot_busy
     a_slot_busy_link :
     assert property (@(posedge clk) disable iff (!rst_n)
       (BUF_W'(slot) < buf_count) |-> (slot_busy[slot] == busy[slot_group[slot]]));
+
+    a_slot_untouched_link :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (BUF_W'(slot) < buf_count) |-> (slot_untouched[slot] == !(touched[slot_group[slot]] ||
+          (touch_pending && (touch_group == slot_group[slot])))));
   end
+
+  // the window's storage takes the arrival slot for both outcomes of an
+  // issue, which relies on the issued entry sitting in a filled slot
+  a_issue_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> (BUF_W'(slot_now) < buf_count));
 
   // A first occurrence of the open layer that is not whole waits for the
   // descriptor behind it, so one must still be on its way, unless the fetch
@@ -213,6 +231,7 @@ bind mgz_seq mgz_seq_chk #(
     .INFLIGHT_W(INFLIGHT_W),
     .LAYERS_W  (LAYERS_W),
     .WINDOW    (WINDOW),
+    .PICK_W    (PICK_W),
     .BUF_W     (BUF_W),
     .GROUP_SPAN(GROUP_SPAN)
 ) u_seq_chk (
@@ -246,6 +265,11 @@ bind mgz_seq mgz_seq_chk #(
     .fetch_faulted         (u_fetch.fault_pending_q || u_fetch.start_error_q),
     .fetch_inflight        (fetch_inflight),
     .slot_busy             (slot_busy_q),
+    .slot_untouched        (slot_untouched_q),
+    .touched               (touched_span),
+    .touch_pending         (touch_pending_q),
+    .touch_group           (issue_q.group),
+    .slot_now              (slot_now),
     .slot_group            (slot_group),
     .buf_count             (buf_count_q),
     .busy                  (busy),

@@ -5,7 +5,7 @@ module mgz_seq_scan
     parameter  int unsigned WINDOW    = 4,
     parameter  int unsigned LSEQ_W    = 3,
     localparam int unsigned BUF_W     = $clog2(BUF_DEPTH + 1),
-    localparam int unsigned SLOT_W    = $clog2(BUF_DEPTH),
+    localparam int unsigned PICK_W    = $clog2(WINDOW),
     localparam int unsigned RUN_W     = $clog2(BUF_DEPTH + 1)
 ) (
     input  logic [    BUF_W-1:0]             count,
@@ -21,14 +21,21 @@ module mgz_seq_scan
     output logic [   WINDOW-1:0][ RUN_W-1:0] run_len,
     output logic [   WINDOW-1:0]             run_whole,
     output logic                             pick_valid,
-    output logic [   SLOT_W-1:0]             pick
+    output logic [   PICK_W-1:0]             pick,
+    output logic [   WINDOW-1:0]             pick_onehot,
+    output logic [   WINDOW-1:0]             pick_onward
 );
+
+  logic [BUF_DEPTH-1:0] filled;
+  logic [BUF_DEPTH-1:0] joins;
 
   always_comb begin
     in_layer = '0;
     layer_entries = '0;
     for (int slot = 0; slot < BUF_DEPTH; slot++) begin
-      in_layer[slot] = (BUF_W'(slot) < count) && (entry_lseq[slot] == entry_lseq[0]);
+      filled[slot]   = BUF_W'(slot) < count;
+      joins[slot]    = filled[slot] && entry_repeat[slot];
+      in_layer[slot] = filled[slot] && (entry_lseq[slot] == entry_lseq[0]);
       layer_entries  = layer_entries + BUF_W'(in_layer[slot]);
     end
   end
@@ -38,27 +45,25 @@ module mgz_seq_scan
   // LAST_IN_LAYER entry has issued, every entry of the layer is in the
   // buffer, and a run at the end of the filled slots must not wait for a
   // descriptor that may never come (the last pass fetches nothing behind it).
+  // Each place where a run can end is tested on its own, which keeps the
+  // scan flat.
   always_comb begin
     for (int slot = 0; slot < WINDOW; slot++) begin
-      logic open;
-      logic tail_lil;
-      run_len[slot] = RUN_W'(1);
-      run_whole[slot] = 1'b0;
-      open = 1'b1;
-      tail_lil = entry_last_in_layer[slot];
-      for (int next = slot + 1; next < BUF_DEPTH; next++) begin
-        if (open) begin
-          if ((BUF_W'(next) < count) && entry_repeat[next]) begin
-            run_len[slot] = run_len[slot] + 1'b1;
-            tail_lil = entry_last_in_layer[next];
-          end else begin
-            open = 1'b0;
-            run_whole[slot] = (BUF_W'(next) < count);
-          end
+      run_len[slot]   = '0;
+      run_whole[slot] = layer_fetched;
+      for (int stop = slot + 1; stop <= BUF_DEPTH; stop++) begin
+        logic [BUF_DEPTH-1:0] between;
+        logic ends;
+        between = BUF_DEPTH'(((1 << stop) - 1) & ~((1 << (slot + 1)) - 1));
+        ends = ((between & ~joins) == '0);
+        if (stop < BUF_DEPTH) begin
+          ends = ends && !joins[stop%BUF_DEPTH];
+          run_whole[slot] = run_whole[slot] ||
+              (ends && (filled[stop%BUF_DEPTH] || entry_last_in_layer[stop-1]));
+        end else begin
+          run_whole[slot] = run_whole[slot] || (ends && entry_last_in_layer[stop-1]);
         end
-      end
-      if (tail_lil || layer_fetched) begin
-        run_whole[slot] = 1'b1;
+        run_len[slot] = run_len[slot] | (ends ? RUN_W'(stop - slot) : '0);
       end
       candidate[slot] = in_layer[slot] && !entry_repeat[slot] && run_whole[slot];
       eligible[slot]  = candidate[slot] && !slot_busy[slot];
@@ -72,8 +77,20 @@ module mgz_seq_scan
     for (int slot = WINDOW - 1; slot >= 0; slot--) begin
       if (eligible[slot]) begin
         pick_valid = 1'b1;
-        pick = SLOT_W'(slot);
+        pick = PICK_W'(slot);
       end
+    end
+  end
+
+  // the same choice as a one-hot and as a mask of the picked slot and every
+  // slot after it, taken from the eligible flags beside the encoder
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int slot = 0; slot < WINDOW; slot++) begin
+      pick_onehot[slot] = eligible[slot] && !seen;
+      seen = seen || eligible[slot];
+      pick_onward[slot] = seen;
     end
   end
 

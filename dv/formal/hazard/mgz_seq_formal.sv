@@ -440,14 +440,26 @@ module mgz_seq_formal
     end
   end
 
-  // the registered busy flag of a window slot in use is that of its group,
-  // and every group in the window or at issue lies in range
+  // the registered busy and untouched flags of a window slot in use are
+  // those of its group, and every group in the window or at issue lies in
+  // range
   for (genvar slot = 0; slot < WINDOW; slot++) begin : g_slot_busy
     always_ff @(posedge clk) begin
       if (rst_n && (BUF_W'(slot) < u_seq.buf_count_q)) begin
         i_slot_busy_link :
         assert (u_seq.slot_busy_q[slot] == u_seq.busy[u_seq.buf_q[slot].desc.group]);
+        i_slot_untouched_link :
+        assert (u_seq.slot_untouched_q[slot] ==
+                !(u_seq.touched_span[u_seq.buf_q[slot].desc.group] || (u_seq.touch_pending_q &&
+                  (u_seq.issue_q.group == u_seq.buf_q[slot].desc.group))));
       end
+    end
+  end
+
+  // the window's storage relies on the issued entry sitting in a filled slot
+  always_ff @(posedge clk) begin
+    if (rst_n && u_seq.go) begin
+      i_issue_filled : assert (BUF_W'(u_seq.slot_now) < u_seq.buf_count_q);
     end
   end
 
