@@ -71,6 +71,15 @@ module mgz_bitdi
     logic [BAND_W-1:0] par_band;
   } lane_pos_t;
 
+  // decisions on a lane's next beat that depend on its state alone
+  typedef struct packed {
+    logic table_ok;
+    logic writable;
+    logic count_ok;
+    logic strided;
+    logic [BAND_W-1:0] par_band_last;
+  } lane_flags_t;
+
   // plan for one beat, applied at the end of stage 1
   typedef struct packed {
     mgz_lane_e lane;
@@ -94,7 +103,9 @@ module mgz_bitdi
 
   lane_cfg_t cfg_q[LANES_IN];
   lane_pos_t pos_q[LANES_IN];
+  lane_flags_t flags_q[LANES_IN];
   lane_pos_t pos_next;
+  lane_flags_t flags_next;
   logic [LANES_IN-1:0] parity_hold;
   logic [LANES_IN-1:0] parity_reading;
   logic [BAND_W-1:0] parity_band[LANES_IN];
@@ -146,6 +157,7 @@ module mgz_bitdi
   mgz_lane_e load_lane;
   lane_cfg_t cur_cfg_q;
   lane_pos_t cur_pos_q;
+  lane_flags_t cur_flags_q;
   lane_cfg_t cfg_next;
 
   assign bitdi_demap_ready = !skid_valid_q;
@@ -183,17 +195,14 @@ module mgz_bitdi
   logic is_llrs_s0;
   mgz_frame_err_e abort_err_s0;
   logic closes_s0;
-  logic [POS_W-1:0] frame_bits_s0;
   logic [POS_W-1:0] info_bits_s0;
   logic [GROUP_W-1:0] parity_groups_s0;
   logic [GROUP_W-1:0] header_parity_groups_s0;
   logic [BPC_W-1:0] bits_s0;
   logic table_ok_s0;
-  logic in_parity_s0;
   logic strided_s0;
   logic column_row_s0;
   logic [POS_W-1:0] position_after_s0;
-  logic overflow_s0;
   logic write_s0;
   logic drop_s0;
 
@@ -213,16 +222,14 @@ module mgz_bitdi
   assign closes_s0 = (is_llrs_s0 && in_beat_s0.last && lane_pos_s0.open)
       || in_beat_s0.kind == LBEAT_ABORT;
   assign bits_s0 = lane_cfg_s0.bits;
-  assign frame_bits_s0 = lane_cfg_s0.is_short ? POS_W'(N_SHORT) : POS_W'(N_NORMAL);
   assign info_bits_s0 = lane_cfg_s0.info_bits;
   assign parity_groups_s0 = lane_cfg_s0.parity_groups;
   assign header_parity_groups_s0 = (header_s0.is_short ? GROUP_W'(GROUPS_SHORT) : GROUP_W'(GROUPS_NORMAL))
       - header_s0.k_groups;
   assign position_after_s0 = lane_pos_s0.position + POS_W'(bits_s0);
-  assign overflow_s0 = position_after_s0 > frame_bits_s0;
-  assign in_parity_s0 = lane_pos_s0.position >= info_bits_s0;
   assign column_row_s0 = lane_cfg_s0.mode == MODE_COLUMN_ROW;
-  assign strided_s0 = !column_row_s0 && lane_cfg_s0.reorder && in_parity_s0;
+  assign table_ok_s0 = cur_flags_q.table_ok;
+  assign strided_s0 = cur_flags_q.strided;
 
   // BITS 2, 4, 6 or 8 and (2^h - 1)(|first| + |second|) <= ROT_REACH for the
   // two signed basis values of a rotated table word, h = bits / 2
@@ -253,37 +260,62 @@ module mgz_bitdi
 
   assign rotated_word_ok_s0 = rotated_served(table_word_s0.data[2*IQ_W-1:0], bits_s0);
 
-  // the table set must give a class and width that divide the frame into whole
-  // cells, and sequential strided parity must fit one tile with no group taking
-  // two llrs of the same cell; column-row parity is checked by its own unit
-  always_comb begin
-    table_ok_s0 = 1'b0;
-    unique case (lane_cfg_s0.mod_class)
-      2'd0: table_ok_s0 = bits_s0 >= BPC_W'(2) && bits_s0 <= BPC_W'(LABEL_W);
+  // The table set must give a class and width that divide the frame into
+  // whole cells, and sequential strided parity must fit one tile with no
+  // group taking two llrs of the same cell; column-row parity is checked by
+  // its own unit. These and the position compares of a beat are made when
+  // the lane's state is written, so the input stall starts from registers.
+  // The subslot and the natural write pointers are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lane_flags_t lane_flags(lane_cfg_t cfg, lane_pos_t pos, mgz_lane_e lane);
+    lane_flags_t flags;
+    logic [POS_W-1:0] frame_bits;
+    logic [POS_W-1:0] position_after;
+    logic column_row;
+    logic [TILE_INDEX_W:0] par_end;
+    logic par_wrap;
+    frame_bits = cfg.is_short ? POS_W'(N_SHORT) : POS_W'(N_NORMAL);
+    position_after = pos.position + POS_W'(cfg.bits);
+    column_row = cfg.mode == MODE_COLUMN_ROW;
+    flags.table_ok = 1'b0;
+    unique case (cfg.mod_class)
+      2'd0: flags.table_ok = cfg.bits >= BPC_W'(2) && cfg.bits <= BPC_W'(LABEL_W);
       2'd1:
-      table_ok_s0 = bits_s0 >= BPC_W'(2) && bits_s0 <= BPC_W'(MAX_BITS_PER_CELL) && !bits_s0[0];
-      2'd2: table_ok_s0 = lane_s0 == LANE_MEM && lane_cfg_s0.rotated_ok;
-      default: table_ok_s0 = 1'b0;
+      flags.table_ok = cfg.bits >= BPC_W'(2) && cfg.bits <= BPC_W'(MAX_BITS_PER_CELL) && !cfg.bits[0];
+      2'd2: flags.table_ok = lane == LANE_MEM && cfg.rotated_ok;
+      default: flags.table_ok = 1'b0;
     endcase
-    if (lane_cfg_s0.mode != MODE_SEQUENTIAL && lane_cfg_s0.mode != MODE_COLUMN_ROW) begin
-      table_ok_s0 = 1'b0;
+    if (cfg.mode != MODE_SEQUENTIAL && cfg.mode != MODE_COLUMN_ROW) begin
+      flags.table_ok = 1'b0;
     end
-    if (lane_cfg_s0.k_groups >= (lane_cfg_s0.is_short ? GROUP_W'(GROUPS_SHORT) : GROUP_W'(GROUPS_NORMAL))) begin
-      table_ok_s0 = 1'b0;
+    if (cfg.k_groups >= (cfg.is_short ? GROUP_W'(GROUPS_SHORT) : GROUP_W'(GROUPS_NORMAL))) begin
+      flags.table_ok = 1'b0;
     end
-    if (lane_cfg_s0.reorder && !column_row_s0 && (parity_groups_s0 > GROUP_W'(TILE_GROUPS)
-        || parity_groups_s0 < GROUP_W'(bits_s0))) begin
-      table_ok_s0 = 1'b0;
+    if (cfg.reorder && !column_row && (cfg.parity_groups > GROUP_W'(TILE_GROUPS)
+        || cfg.parity_groups < GROUP_W'(cfg.bits))) begin
+      flags.table_ok = 1'b0;
     end
-  end
+    flags.writable = pos.open && !pos.failed && flags.table_ok && position_after <= frame_bits;
+    flags.count_ok = !pos.failed && position_after == frame_bits;
+    flags.strided = !column_row && cfg.reorder && pos.position >= cfg.info_bits;
+
+    // band of the strided beat's last llr, as the plan finds it
+    par_end = (TILE_INDEX_W + 1)'(pos.par_group) + (TILE_INDEX_W + 1)'(cfg.bits);
+    par_wrap = par_end >= (TILE_INDEX_W + 1)'(cfg.parity_groups);
+    flags.par_band_last = pos.par_band;
+    if (par_wrap && pos.par_lane == LANE_INDEX_W'(CHUNK_LANES - 1)) begin
+      flags.par_band_last = pos.par_band + 1'b1;
+    end
+    return flags;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // a frame that ends in error is dropped like an aborted one, so no chunk
   // that it left incomplete is ever written
   assign drop_s0 = in_beat_s0.kind == LBEAT_ABORT || (closes_s0 && (!table_ok_s0
-      || (column_row_s0 && colrow_geometry_error[lane_s0]) || lane_pos_s0.failed
-      || position_after_s0 != frame_bits_s0));
+      || (column_row_s0 && colrow_geometry_error[lane_s0]) || !cur_flags_q.count_ok));
 
-  assign write_s0 = is_llrs_s0 && lane_pos_s0.open && !lane_pos_s0.failed && table_ok_s0 && !overflow_s0;
+  assign write_s0 = is_llrs_s0 && cur_flags_q.writable;
 
   // write plan of a sequential-mode beat
   logic [CHUNK_LANES*LLR_W-1:0] nat_rotated_s0;
@@ -330,7 +362,7 @@ module mgz_bitdi
       hazard_s0 = 1'b1;
     end
     if (write_s0 && strided_s0 && parity_reading[lane_s0]
-        && (BAND_W + 1)'(par_band_last_s0) >= (BAND_W + 1)'(parity_band[lane_s0]) + (BAND_W + 1)'(2)) begin
+        && (BAND_W + 1)'(cur_flags_q.par_band_last) >= (BAND_W + 1)'(parity_band[lane_s0]) + (BAND_W + 1)'(2)) begin
       hazard_s0 = 1'b1;
     end
   end
@@ -414,15 +446,19 @@ module mgz_bitdi
     end
   end
 
+  assign flags_next = lane_flags(cfg_next, pos_next, lane_s0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LANES_IN; l++) begin
-        pos_q[l] <= '0;
-        cfg_q[l] <= '0;
+        pos_q[l]   <= '0;
+        cfg_q[l]   <= '0;
+        flags_q[l] <= lane_flags('0, '0, mgz_lane_e'(l));
       end
     end else if (advance_s0) begin
-      pos_q[lane_s0] <= pos_next;
-      cfg_q[lane_s0] <= cfg_next;
+      pos_q[lane_s0]   <= pos_next;
+      cfg_q[lane_s0]   <= cfg_next;
+      flags_q[lane_s0] <= flags_next;
     end
   end
 
@@ -431,15 +467,18 @@ module mgz_bitdi
   // path through this stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_cfg_q <= '0;
-      cur_pos_q <= '0;
+      cur_cfg_q   <= '0;
+      cur_pos_q   <= '0;
+      cur_flags_q <= lane_flags('0, '0, LANE_MEM);
     end else if (load_s0 && (skid_valid_q || input_take)) begin
       if (advance_s0 && lane_s0 == load_lane) begin
-        cur_cfg_q <= cfg_next;
-        cur_pos_q <= pos_next;
+        cur_cfg_q   <= cfg_next;
+        cur_pos_q   <= pos_next;
+        cur_flags_q <= flags_next;
       end else begin
-        cur_cfg_q <= cfg_q[load_lane];
-        cur_pos_q <= pos_q[load_lane];
+        cur_cfg_q   <= cfg_q[load_lane];
+        cur_pos_q   <= pos_q[load_lane];
+        cur_flags_q <= flags_q[load_lane];
       end
     end
   end
@@ -643,7 +682,7 @@ module mgz_bitdi
       close_entry.kind = CHUNK_END_ERROR;
       close_entry.err = ERR_TABLE;
       close_entry.table_error = 1'b1;
-    end else if (lane_pos_s0.failed || position_after_s0 != frame_bits_s0) begin
+    end else if (!cur_flags_q.count_ok) begin
       close_entry.kind = CHUNK_END_ERROR;
       close_entry.err  = ERR_CELL_COUNT;
     end else begin

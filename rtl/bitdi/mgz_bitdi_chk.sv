@@ -38,8 +38,13 @@ module mgz_bitdi_chk
     input mgz_chunk_e close_kind,
     input logic [1:0] spare_write,
     input logic [1:0] spare_allowed,
-    input logic [1:0] moved_ok
+    input logic [1:0] moved_ok,
+    input logic [2:0] flags_ok
 );
+
+  // registered beat decisions against the lane state they were made from
+  assert property (@(posedge clk) disable iff (!rst_n) flags_ok == '1)
+  else $error("registered lane flags disagree with the lane state");
 
   // per-lane parity write register against the plan it was decoded from
   assert property (@(posedge clk) disable iff (!rst_n) plan_parity == plan_parity_decoded)
@@ -210,5 +215,10 @@ bind mgz_bitdi mgz_bitdi_chk #(
           || u_out.closer_q[1].kind != mgz_pkg::CHUNK_END_OK,
       !u_out.moved_q[0] || !u_out.closer_q[0].pending
           || u_out.closer_q[0].kind != mgz_pkg::CHUNK_END_OK
+    }),
+    .flags_ok({
+      flags_q[1] == lane_flags(cfg_q[1], pos_q[1], mgz_pkg::LANE_SAT),
+      flags_q[0] == lane_flags(cfg_q[0], pos_q[0], mgz_pkg::LANE_MEM),
+      !in_valid_s0 || cur_flags_q == lane_flags(cur_cfg_q, cur_pos_q, lane_s0)
     })
 );
