@@ -64,7 +64,9 @@ module mgz_bitdi_colrow
   localparam int unsigned TW_COLUMN = 40;
 
   // table words are registered on the way in, which keeps the input stage's
-  // advance off the setup and divider enables; cells wait a stage more for it
+  // advance off the setup and divider enables; cells wait a stage more for it.
+  // The word is read only under its valid bit, so it loads every cycle and
+  // the advance does not reach its enables either.
   logic table_valid_q;
   logic [TWORD_W-1:0] table_addr_q;
   logic [TABLE_DATA_W-1:0] table_data_q;
@@ -78,10 +80,8 @@ module mgz_bitdi_colrow
   end
 
   always_ff @(posedge clk) begin
-    if (table_valid) begin
-      table_addr_q <= table_addr;
-      table_data_q <= table_data;
-    end
+    table_addr_q <= table_addr;
+    table_data_q <= table_data;
   end
 
   // a position with its group, then split into group and lane, on the way
