@@ -39,12 +39,16 @@ module mgz_bitdi_chk
     input logic [1:0] spare_write,
     input logic [1:0] spare_allowed,
     input logic [1:0] moved_ok,
-    input logic [2:0] flags_ok
+    input logic [2:0] flags_ok,
+    input logic [1:0] column_mask_ok
 );
 
   // registered beat decisions against the lane state they were made from
   assert property (@(posedge clk) disable iff (!rst_n) flags_ok == '1)
   else $error("registered lane flags disagree with the lane state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) column_mask_ok == '1)
+  else $error("column-row mask of columns in use disagrees with the column count");
 
   // per-lane parity write register against the plan it was decoded from
   assert property (@(posedge clk) disable iff (!rst_n) plan_parity == plan_parity_decoded)
@@ -220,5 +224,11 @@ bind mgz_bitdi mgz_bitdi_chk #(
       flags_q[1] == lane_flags(cfg_q[1], pos_q[1], mgz_pkg::LANE_SAT),
       flags_q[0] == lane_flags(cfg_q[0], pos_q[0], mgz_pkg::LANE_MEM),
       !in_valid_s0 || cur_flags_q == lane_flags(cur_cfg_q, cur_pos_q, lane_s0)
+    }),
+    .column_mask_ok({
+      g_colrow[1].u_colrow.column_used_q
+          == mgz_pkg::MAX_COLUMNS'((64'd1 << g_colrow[1].u_colrow.columns_q) - 64'd1),
+      g_colrow[0].u_colrow.column_used_q
+          == mgz_pkg::MAX_COLUMNS'((64'd1 << g_colrow[0].u_colrow.columns_q) - 64'd1)
     })
 );

@@ -100,6 +100,7 @@ module mgz_bitdi_colrow
   // frame geometry
   logic [BPC_W-1:0] bits_q;
   logic [COLUMN_W:0] columns_q;
+  logic [COLUMNS-1:0] column_used_q;
   logic [ROW_W-1:0] rows_q;
   logic [ROW_W-1:0] last_row_q;
   logic pair_rows_q;
@@ -218,6 +219,7 @@ module mgz_bitdi_colrow
     if (!rst_n) begin
       bits_q <= '0;
       columns_q <= '0;
+      column_used_q <= '0;
       rows_q <= '0;
       last_row_q <= '1;
       twist_error_q <= 1'b0;
@@ -232,8 +234,13 @@ module mgz_bitdi_colrow
       if (table_valid_q && table_addr_q == TWORD_W'(TW_MOD)) begin
         bits_q <= table_data_q[7:4];
       end
+      // the columns in use are also kept as a mask, which keeps the column
+      // count compare off the cell step and the input stall
       if (table_valid_q && table_addr_q == TWORD_W'(TW_ILV)) begin
         columns_q <= (COLUMN_W + 1)'(table_data_q[12:8]);
+        for (int c = 0; c < COLUMNS; c++) begin
+          column_used_q[c] <= (COLUMN_W + 1)'(c) < (COLUMN_W + 1)'(table_data_q[12:8]);
+        end
       end
       if (table_valid_q && table_addr_q == TWORD_W'(TW_ROWS)) begin
         rows_q <= table_data_q[ROW_W-1:0];
@@ -379,7 +386,7 @@ module mgz_bitdi_colrow
     stream_want = '0;
     stream_llr  = '0;
     for (int c = 0; c < COLUMNS; c++) begin
-      column_step[c] = update_valid && !geometry_error && (COLUMN_W + 1)'(c) < columns_q
+      column_step[c] = update_valid && !geometry_error && column_used_q[c]
           && source_half_q[c] == half_q;
       column_parity[c] = reorder && (role0_q[c] || role1_q[c]) && parity_rows_q[c];
       column_write[c] = column_step[c] && !column_parity[c];
