@@ -472,14 +472,18 @@ module mgz_bitdi_colrow
         column_row_q[c] <= setup_start_row_p5;
         run_end_q[c] <= setup_start_row_p5 == last_row_q;
         parity_rows_q[c] <= setup_start_row_p5 >= parity_row_q[c];
-      end else if (column_step[c] && advance) begin
-        if (column_run_end[c]) begin
+      end else if (column_step[c]) begin
+        // A stalled step writes the gathered llrs and the slot again with the
+        // same values, and the slot that it writes is empty (the checker
+        // asserts this), so only the column's position waits for the advance.
+        // This keeps the stall off the wide enables of the slot words.
+        if (advance && column_run_end[c]) begin
           place_q[c] <= base_q[c];
           first_q[c] <= base_q[c].offset;
           column_row_q[c] <= '0;
           run_end_q[c] <= last_row_q == '0;
           parity_rows_q[c] <= parity_row_q[c] == '0;
-        end else begin
+        end else if (advance) begin
           place_q[c] <= next_place(place_q[c]);
           column_row_q[c] <= column_row_q[c] + 1'b1;
           run_end_q[c] <= column_row_q[c] + 1'b1 == last_row_q;
