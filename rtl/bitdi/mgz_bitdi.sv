@@ -361,8 +361,8 @@ module mgz_bitdi
     if (write_s0 && strided_s0 && parity_hold[lane_s0]) begin
       hazard_s0 = 1'b1;
     end
-    if (write_s0 && strided_s0 && parity_reading[lane_s0]
-        && (BAND_W + 1)'(cur_flags_q.par_band_last) >= (BAND_W + 1)'(parity_band[lane_s0]) + (BAND_W + 1)'(2)) begin
+    if (write_s0 && strided_s0 && parity_reading[lane_s0] && (BAND_W + 1)'(cur_flags_q.par_band_last)
+        >= (BAND_W + 1)'(parity_band[lane_s0]) + (BAND_W + 1)'(2)) begin
       hazard_s0 = 1'b1;
     end
   end
@@ -448,6 +448,11 @@ module mgz_bitdi
 
   assign flags_next = lane_flags(cfg_next, pos_next, lane_s0);
 
+  // The position and the flags are read only as the next beat is loaded,
+  // which a held beat never lets happen, and a held beat writes the same
+  // values each cycle. They are written behind any beat, which keeps the
+  // stall off their enables; the configuration feeds the column-row and
+  // parity units and waits for the advance.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LANES_IN; l++) begin
@@ -455,10 +460,14 @@ module mgz_bitdi
         cfg_q[l]   <= '0;
         flags_q[l] <= lane_flags('0, '0, mgz_lane_e'(l));
       end
-    end else if (advance_s0) begin
-      pos_q[lane_s0]   <= pos_next;
-      cfg_q[lane_s0]   <= cfg_next;
-      flags_q[lane_s0] <= flags_next;
+    end else begin
+      if (in_valid_s0) begin
+        pos_q[lane_s0]   <= pos_next;
+        flags_q[lane_s0] <= flags_next;
+      end
+      if (advance_s0) begin
+        cfg_q[lane_s0] <= cfg_next;
+      end
     end
   end
 

@@ -43,7 +43,9 @@ module mgz_bitdi_chk
     input logic [1:0] column_mask_ok
 );
 
-  // registered beat decisions against the lane state they were made from
+  // registered beat decisions against the lane state they were made from; a
+  // lane's stored position and flags run ahead of its configuration while a
+  // beat of the lane waits in the input stage
   assert property (@(posedge clk) disable iff (!rst_n) flags_ok == '1)
   else $error("registered lane flags disagree with the lane state");
 
@@ -221,8 +223,12 @@ bind mgz_bitdi mgz_bitdi_chk #(
           || u_out.closer_q[0].kind != mgz_pkg::CHUNK_END_OK
     }),
     .flags_ok({
-      flags_q[1] == lane_flags(cfg_q[1], pos_q[1], mgz_pkg::LANE_SAT),
-      flags_q[0] == lane_flags(cfg_q[0], pos_q[0], mgz_pkg::LANE_MEM),
+      (in_valid_s0 && lane_s0 == mgz_pkg::LANE_SAT) || flags_q[1] == lane_flags(
+          cfg_q[1], pos_q[1], mgz_pkg::LANE_SAT
+      ),
+      (in_valid_s0 && lane_s0 == mgz_pkg::LANE_MEM) || flags_q[0] == lane_flags(
+          cfg_q[0], pos_q[0], mgz_pkg::LANE_MEM
+      ),
       !in_valid_s0 || cur_flags_q == lane_flags(cur_cfg_q, cur_pos_q, lane_s0)
     }),
     .column_mask_ok({
