@@ -40,7 +40,8 @@ module mgz_bitdi_chk
     input logic [1:0] spare_allowed,
     input logic [1:0] moved_ok,
     input logic [2:0] flags_ok,
-    input logic [1:0] column_mask_ok
+    input logic [1:0] column_mask_ok,
+    input logic [1:0] frame_fits_ok
 );
 
   // registered beat decisions against the lane state they were made from; a
@@ -51,6 +52,10 @@ module mgz_bitdi_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) column_mask_ok == '1)
   else $error("column-row mask of columns in use disagrees with the column count");
+
+  // the geometry's masked row compare against the product it stands for
+  assert property (@(posedge clk) disable iff (!rst_n) frame_fits_ok == '1)
+  else $error("column-row frame length check disagrees with rows times columns");
 
   // per-lane parity write register against the plan it was decoded from
   assert property (@(posedge clk) disable iff (!rst_n) plan_parity == plan_parity_decoded)
@@ -236,5 +241,17 @@ bind mgz_bitdi mgz_bitdi_chk #(
           == mgz_pkg::MAX_COLUMNS'((64'd1 << g_colrow[1].u_colrow.columns_q) - 64'd1),
       g_colrow[0].u_colrow.column_used_q
           == mgz_pkg::MAX_COLUMNS'((64'd1 << g_colrow[0].u_colrow.columns_q) - 64'd1)
+    }),
+    .frame_fits_ok({
+      g_colrow[1].u_colrow.u_geometry.columns == '0
+          || g_colrow[1].u_colrow.u_geometry.columns > 6'(mgz_pkg::MAX_COLUMNS)
+          || g_colrow[1].u_colrow.u_geometry.frame_fits == (
+          18'(g_colrow[1].u_colrow.u_geometry.rows) * 18'(g_colrow[1].u_colrow.u_geometry.columns)
+          == (g_colrow[1].u_colrow.u_geometry.frame_short ? 18'(mgz_pkg::N_SHORT) : 18'(mgz_pkg::N_NORMAL))),
+      g_colrow[0].u_colrow.u_geometry.columns == '0
+          || g_colrow[0].u_colrow.u_geometry.columns > 6'(mgz_pkg::MAX_COLUMNS)
+          || g_colrow[0].u_colrow.u_geometry.frame_fits == (
+          18'(g_colrow[0].u_colrow.u_geometry.rows) * 18'(g_colrow[0].u_colrow.u_geometry.columns)
+          == (g_colrow[0].u_colrow.u_geometry.frame_short ? 18'(mgz_pkg::N_SHORT) : 18'(mgz_pkg::N_NORMAL)))
     })
 );

@@ -169,14 +169,66 @@ module mgz_bitdi_geometry
   assign second_group = second_group_q;
   assign second_start = second_start_q;
 
+  // The row count times the column count must give the frame length in the
+  // check's POS_W + 1 bits. For a count c = odd * 2^a that product is the
+  // length exactly when the low POS_W + 1 - a bits of the row count hold one
+  // value, so each count is a masked compare with constants and no multiplier
+  // is left on this path.
+  typedef struct packed {
+    logic found;
+    logic [ROW_W-1:0] mask;
+    logic [ROW_W-1:0] value;
+  } rows_match_t;
+
+  function automatic rows_match_t rows_match(int unsigned count, int unsigned frame_bits);
+    rows_match_t match;
+    longint unsigned twos;
+    longint unsigned odd;
+    longint unsigned modulus;
+    longint unsigned inverse;
+    longint unsigned first;
+    twos = 0;
+    for (int bit_index = 0; bit_index < COLUMN_W; bit_index++) begin
+      if (twos == longint'(bit_index) && !count[bit_index]) begin
+        twos++;
+      end
+    end
+    odd = longint'(count) >> twos;
+    modulus = 64'd1 << (64'(POS_W) + 1 - twos);
+    inverse = odd;
+    for (int step = 0; step < 5; step++) begin
+      inverse = (inverse * (64'd2 - odd * inverse)) % modulus;
+    end
+    first = ((longint'(frame_bits) >> twos) * inverse) % modulus;
+    match.found = longint'(frame_bits) % (64'd1 << twos) == 0
+        && (modulus <= (64'd1 << ROW_W) || first < (64'd1 << ROW_W));
+    match.mask = (modulus < (64'd1 << ROW_W)) ? ROW_W'(modulus - 1) : '1;
+    match.value = ROW_W'(first);
+    if (!match.found) begin
+      match = '0;
+    end
+    return match;
+  endfunction
+
+  logic frame_fits;
+
+  always_comb begin
+    rows_match_t match;
+    frame_fits = 1'b0;
+    for (int c = 1; c <= COLUMNS; c++) begin
+      match = rows_match(c, frame_short ? N_SHORT : N_NORMAL);
+      if (columns == (COLUMN_W + 1)'(c) && match.found && (rows & match.mask) == match.value) begin
+        frame_fits = 1'b1;
+      end
+    end
+  end
+
   // the geometry must give one or two cells a row, whole rows, and a demux
   // table that reaches every column
   logic geometry_check;
   logic geometry_error_q;
 
   always_comb begin
-    logic [POS_W:0] frame_bits;
-    frame_bits = (POS_W + 1)'(rows) * (POS_W + 1)'(columns);
     geometry_check = twist_error;
     if (reorder && (stream_error_q || parity_groups > GROUP_W'(STREAM_GROUPS) || parity_groups == '0)) begin
       geometry_check = 1'b1;
@@ -187,7 +239,7 @@ module mgz_bitdi_geometry
     if (columns > (COLUMN_W + 1)'(COLUMNS) || columns == '0) begin
       geometry_check = 1'b1;
     end
-    if (frame_bits != (frame_short ? (POS_W + 1)'(N_SHORT) : (POS_W + 1)'(N_NORMAL))) begin
+    if (!frame_fits) begin
       geometry_check = 1'b1;
     end
     for (int c = 0; c < COLUMNS; c++) begin
