@@ -337,9 +337,11 @@ chunks need at most half of the drain's cycles. The drain takes one piece a
 cycle and stops only while the chunk queue has no room, which stops the input
 too. A slot is therefore empty again before its column's next chunk, so the
 input has no slot stall, and the bound checker asserts that no chunk or
-run-end piece ever completes over a full slot. A chunk that a run boundary
-splits (column start, twist wrap or column end) is merged in the boundary
-store described below.
+run-end piece ever completes over a full slot. A step held by a stall writes
+its gather register and slot again in every cycle of the hold, with the same
+values, so only the column's position waits for the stall to end. A chunk
+that a run boundary splits (column start, twist wrap or column end) is merged
+in the boundary store described below.
 
 The chunk queue holds 64 chunks in a RAM and counts as full at 60, which
 leaves room for the chunks already on their way. From 48 chunks on it asks
@@ -813,4 +815,4 @@ each input lane, and the boundary store one data RAM for each input lane. The
 bit deinterleaver keeps in flops its chunk registers, column gathers and slots
 (about 23,000 flops for both lanes), transposers (6,912), parity word queues
 (about 5,500) and boundary tags. Synthesis of the unit (``make synth-bitdi``)
-gives 52,292 flops and 89 fakeregfile_64x64 macros.
+gives 52,340 flops and 89 fakeregfile_64x64 macros.

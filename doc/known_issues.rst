@@ -269,7 +269,16 @@ These do not fail a test today.
   removed as unreachable. The bound checker asserts in every simulation that
   no chunk completes over a full slot and that a piece needing a store entry
   finds one. Both rest on the bench runs and on the argument in
-  :doc:`architecture`, not on a proof.
+  :doc:`architecture`, not on a proof. A held cell step also writes its slot,
+  so that slot must be empty in every cycle of the hold, which the same
+  assertion covers.
+- The column-row geometry check compares ROWS * COLUMNS with N in 18 bits,
+  so a table set whose product differs from N by a multiple of 2^18 passes
+  it (for example BITS 8, COLUMNS 16 and ROWS 20434 for a normal frame),
+  where :doc:`interface` requires the frame to end with TABLE. This was
+  found by reading the check, not by a test, and what the column-row unit
+  writes for such a frame was not examined. The check was kept as it is
+  when it lost its multiplier.
 - At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly
@@ -396,7 +405,7 @@ Missed targets
   that were then registered apart, so the ideal-clock figure is not firm.
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 52,292 flops (``make synth-bitdi``), against a target of
+  design and holds 52,340 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 
@@ -450,17 +459,16 @@ Missed targets
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (README, Synthesis), the BCH decoder with
   4 ps and the whole large build with 1 ps to spare. With ideal clocks and no
-  repair three units miss under the port budgets of ``syn/mgz.sdc``: the
-  bit deinterleaver by 75 ps (its configuration register ``cur_cfg_q``
-  into the column-row unit's ``table_data_q``), the pool by 62 ps (the cell
-  input's frame request ``cellin_pool_alloc_req`` into the subslot status
-  ``sub_status_q``, a port path that no split of the cycle between the two
-  units fits) and the time deinterleaver on earlier runs (its own item
-  above). The whole builds miss by 123 ps (large, ``make synth-top``, from
-  the read pointer of the satellite FIFO's crossing ``rd_binary_q`` into
-  the cell input's loss counters ``count_q``, through a gate of 44 loads and
-  a ripple adder) and 91 ps (small, ``make synth-top-small``, the
-  sequencer's fetch from ``arrive_bypass_q`` into ``seen_q``). The
+  repair two units miss under the port budgets of ``syn/mgz.sdc``: the pool
+  by 62 ps (the cell input's frame request ``cellin_pool_alloc_req`` into
+  the subslot status ``sub_status_q``, a port path that no split of the
+  cycle between the two units fits) and the time deinterleaver on earlier
+  runs (its own item above). The whole builds miss by 123 ps (large,
+  ``make synth-top``, from the read pointer of the satellite FIFO's
+  crossing ``rd_binary_q`` into the cell input's loss counters
+  ``count_q``, through a gate of 44 loads and a ripple adder) and 91 ps
+  (small, ``make synth-top-small``, the sequencer's fetch from
+  ``arrive_bypass_q`` into ``seen_q``). The
   whole-build figures have moved by up to about 170 ps between runs of
   nearly the same RTL on paths of units that meet the clock alone, and the
   sequencer's unit run with ideal clocks gave +56 ps in the synthesis step
@@ -477,15 +485,15 @@ Missed targets
   each would give margin. The budgets count no wire delay between units,
   and the block's own outputs keep a minimum output delay of 5% of the
   period, so they promise no hold margin to the far side.
-- Clock, bit deinterleaver: re-timing the small build's netlist outside
-  synthesis (``make synth-top-small-paths`` with ``PATH_UNITS=u_bitdi``)
-  gives the column-row unit's paths from its column count (``columns_q``)
-  and reorder bit through its stall into the enables of its chunk and end
-  slots at up to -208 ps, through nets of up to 232 loads, while the
-  synthesis run's own report has no path below -61 ps. That timing leaves
-  out the buffer trees that synthesis assumes on wide fan-outs. Registering
-  each column's in-use bit would take the enables off the stall path, and
-  was not done.
+- Clock, bit deinterleaver: re-timing an earlier small build's netlist
+  outside synthesis (``make synth-top-small-paths`` with
+  ``PATH_UNITS=u_bitdi``) gave the column-row unit's paths from its column
+  count (``columns_q``) and reorder bit through its stall into the enables
+  of its chunk and end slots at up to -208 ps, through nets of up to 232
+  loads. The columns in use are now a registered mask and the slot enables
+  no longer take the stall, but the input stage's stall still takes the
+  column-row stall after the unit's own advance net (about 240 loads in the
+  unit run). The whole-build re-timing has not been run again on this RTL.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

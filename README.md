@@ -197,7 +197,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,247 | 15,511 | 53,029 (41,508) | +17 | +117 | `make synth-regs` |
 | cell input | 14,705 | 3,208 | 17,378 (15,135) | +47 | +45 | `make synth-cellin` |
 | demapper | 222,352 | 39,431 | 31,240 | +11 | +193 | `make synth-demap` |
-| bit deinterleaver | 217,656 | 52,292 | 51,717 (20,410) | +58 | -75 | `make synth-bitdi` |
+| bit deinterleaver | 219,662 | 52,340 | 51,793 (20,410) | +97 | +150 | `make synth-bitdi` |
 | pool | 53,241 | 10,132 | 226,597 (218,775) | +32 | -62 | `make synth-pool` |
 | sequencer | 11,291 | 2,330 | 1,767 | +2 | +56 | `make synth-seq` |
 | LDPC core | 334,107 | 42,910 | 180,860 (137,200) | +13 | +92 | `make synth-ldpc` |
@@ -216,15 +216,14 @@ connection (doc/architecture.rst, Port budgets), so that the shares of a
 path from a register of one unit to a register of another add up to one
 period, and the block's own ports keep 30% of the cycle for the far side.
 Port delays count from a virtual clock at the registers. Every unit and
-both whole builds meet the clock at the estimate. With ideal clocks the bit
-deinterleaver misses in its column-row unit, the pool on the cell input's
-frame request, the whole large build on the cell input's path from the
-satellite FIFO's read pointer into its loss counters, and the whole small
-build in the sequencer's fetch. These misses, and how far such figures move
-between runs, are listed in `doc/known_issues.rst`. The rotated class
-doubles the demapper (107,020 cells and 20,871 flops before it). The
-64-entry chunk queue moved the bit deinterleaver's chunk queue from flops
-into three register-file macros.
+both whole builds meet the clock at the estimate. With ideal clocks the pool
+misses on the cell input's frame request, the whole large build on the cell
+input's path from the satellite FIFO's read pointer into its loss counters,
+and the whole small build in the sequencer's fetch. These misses, and how
+far such figures move between runs, are listed in `doc/known_issues.rst`.
+The rotated class doubles the demapper (107,020 cells and 20,871 flops
+before it). The 64-entry chunk queue moved the bit deinterleaver's chunk
+queue from flops into three register-file macros.
 
 ### Layout
 
