@@ -613,6 +613,7 @@ module mgz_bitdi
         .k_groups       (cfg_q[l].k_groups),
         .parity_groups  (parity_groups),
         .table_valid    (this_lane && in_beat_s0.kind == LBEAT_TBL),
+        .table_load     (in_valid_s0 && lane_s0 == mgz_lane_e'(l) && in_beat_s0.kind == LBEAT_TBL),
         .table_addr     (table_word_s0.addr),
         .table_data     (table_word_s0.data[20:0]),
         .cell_valid     (this_lane && write_s0 && column_row_s0),

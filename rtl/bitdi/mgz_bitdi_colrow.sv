@@ -16,6 +16,7 @@ module mgz_bitdi_colrow
     input logic [GROUP_W-1:0] k_groups,
     input logic [GROUP_W-1:0] parity_groups,
     input logic table_valid,
+    input logic table_load,
     input logic [TWORD_W-1:0] table_addr,
     input logic [TABLE_DATA_W-1:0] table_data,
     input logic cell_valid,
@@ -65,8 +66,9 @@ module mgz_bitdi_colrow
 
   // table words are registered on the way in, which keeps the input stage's
   // advance off the setup and divider enables; cells wait a stage more for it.
-  // The word is read only under its valid bit, so it loads every cycle and
-  // the advance does not reach its enables either.
+  // The word is read only under its valid bit, so it loads behind any table
+  // beat of the lane, held or not, and the advance does not reach its
+  // enables either.
   logic table_valid_q;
   logic [TWORD_W-1:0] table_addr_q;
   logic [TABLE_DATA_W-1:0] table_data_q;
@@ -80,8 +82,10 @@ module mgz_bitdi_colrow
   end
 
   always_ff @(posedge clk) begin
-    table_addr_q <= table_addr;
-    table_data_q <= table_data;
+    if (table_load) begin
+      table_addr_q <= table_addr;
+      table_data_q <= table_data;
+    end
   end
 
   // a position with its group, then split into group and lane, on the way
