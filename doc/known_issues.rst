@@ -405,7 +405,7 @@ Missed targets
   that were then registered apart, so the ideal-clock figure is not firm.
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 52,340 flops (``make synth-bitdi``), against a target of
+  design and holds 52,367 flops (``make synth-bitdi``), against a target of
   19,200. The parity word queues are among them, and their share was not
   measured apart.
 
