@@ -515,6 +515,7 @@ module mgz_seq
       .stop                  (fetch_stop),
       .allow                 (fetch_allow),
       .adopt                 (fetch_adopt),
+      .take                  (accept),
       .next_valid            (pool_seq_valid),
       .next_bypass           (pool_seq_frame.frame.bypass),
       .next_base             (pool_seq_frame.frame.code.desc_base),

@@ -11,6 +11,7 @@ module mgz_seq_fetch
     input  logic                        stop,
     input  logic                        allow,
     input  logic                        adopt,
+    input  logic                        take,
     input  logic                        next_valid,
     input  logic                        next_bypass,
     input  logic      [DESC_ADDR_W-1:0] next_base,
@@ -182,10 +183,11 @@ module mgz_seq_fetch
   end
 
   // the walk's parameters load on every offer that could chain, since a
-  // cancel or a start in the same cycle leaves them unread; this keeps the
-  // table checks out of their enables
+  // cancel or a start in the same cycle leaves them unread, and on every
+  // take; an adopted frame matches what its chain loaded, so loading on the
+  // take keeps the chain match and the table checks out of their enables
   always_ff @(posedge clk) begin
-    if (start || chain_offer) begin
+    if (take || chain_offer) begin
       base_q <= next_base;
       cap_q  <= next_cap;
       last_q <= list_last(next_bypass, next_short, next_count);
