@@ -198,6 +198,7 @@ module mgz_demap_rotated
   // its odd-square multiples for the metric.
   lower_sum_t linear_lower_s3[2];
   logic signed [METRIC_W-1:0] linear_s4[2];
+  logic [ODD_W-1:0] odd_s4[2][4];
   logic [ODD_W-1:0] odd_s5[2][4];
   logic [CURVE_W-1:0] curve_s6[2][HALF_LEVELS];
   logic signed [METRIC_W-1:0] metric_s8[2][LEVELS];
@@ -214,10 +215,12 @@ module mgz_demap_rotated
         .cross_odd_upper_s4     (cross_odd_upper_s4),
         .partner_linear_lower_s3(linear_lower_s3[1-side][SPLIT_W-1:0]),
         .partner_linear_s4      (linear_s4[1-side]),
+        .partner_odd_s4         (odd_s4[1-side]),
         .partner_odd_s5         (odd_s5[1-side]),
         .partner_curve_s6       (curve_s6[1-side]),
         .linear_lower_s3        (linear_lower_s3[side]),
         .linear_s4              (linear_s4[side]),
+        .odd_s4                 (odd_s4[side]),
         .odd_s5                 (odd_s5[side]),
         .curve_s6               (curve_s6[side]),
         .metric_s8              (metric_s8[side])

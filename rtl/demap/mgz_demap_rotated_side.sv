@@ -11,10 +11,12 @@ module mgz_demap_rotated_side
     input upper_t cross_odd_upper_s4[HALF_LEVELS][2],
     input logic [SPLIT_W-1:0] partner_linear_lower_s3,
     input logic signed [METRIC_W-1:0] partner_linear_s4,
+    input logic [ODD_W-1:0] partner_odd_s4[4],
     input logic [ODD_W-1:0] partner_odd_s5[4],
     input logic [CURVE_W-1:0] partner_curve_s6[HALF_LEVELS],
     output lower_sum_t linear_lower_s3,
     output logic signed [METRIC_W-1:0] linear_s4,
+    output logic [ODD_W-1:0] odd_s4[4],
     output logic [ODD_W-1:0] odd_s5[4],
     output logic [CURVE_W-1:0] curve_s6[HALF_LEVELS],
     output logic signed [METRIC_W-1:0] metric_s8[LEVELS]
@@ -22,6 +24,8 @@ module mgz_demap_rotated_side
 
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned KEY_W = 33;
+  localparam int unsigned KEY_LOWER_W = SPLIT_W + 1;
+  localparam int unsigned KEY_UPPER_W = KEY_W - KEY_LOWER_W;
   localparam int STEPS = HALF_LEVELS - 1;
   localparam int unsigned CURVE_UPPER_W = CURVE_W - SPLIT_W;
   localparam logic signed [METRIC_W-1:0] METRIC_NONE = {1'b0, {(METRIC_W - 1) {1'b1}}};
@@ -81,14 +85,33 @@ module mgz_demap_rotated_side
     end
   end
 
-  // the keys' upper halves, and the odd multiples 2(2m + 1)F of the own
-  // terms as a sum and a carry word
+  assign odd_s4 = odd_q[ST_KEY_LOWER];
+
+  // The keys' upper halves, and the odd multiples 2(2m + 1)F of the own
+  // terms as a sum and a carry word. The step comparisons below are split
+  // at the same place: their lower bits, with the key's zero bit, are
+  // compared a stage ahead, so that only the upper bits wait for the key's
+  // upper half.
   logic signed [KEY_W-1:0] key_q[ST_KEY:ST_BASE][LEVELS];
   carry_save_t slope_s5[HALF_LEVELS];
+  logic [LEVELS-1:1] below_lower_s5[LEVELS];
   parts_t key_upper_parts_s4[LEVELS];
+  logic [LEVELS-1:1] below_lower_s4[LEVELS];
+  logic [KEY_W-1:0] threshold_s4[1:STEPS];
+  logic [KEY_LOWER_W-1:0] key_lower_bits_s4[LEVELS];
 
   always_comb begin
+    for (int j = 1; j <= STEPS; j++) begin
+      threshold_s4[j] = threshold(partner_odd_s4, j);
+    end
     for (int r = 0; r < LEVELS; r++) begin
+      key_lower_bits_s4[r] = {key_lower_s4[r][SPLIT_W-1:0], 1'b0};
+      below_lower_s4[r] = '0;
+      for (int j = 1; j <= STEPS; j++) begin
+        below_lower_s4[r][HALF_LEVELS-j] = key_lower_bits_s4[r] < threshold_s4[j][KEY_LOWER_W-1:0];
+        below_lower_s4[r][HALF_LEVELS+j] =
+            ~key_lower_bits_s4[r] >= threshold_s4[j][KEY_LOWER_W-1:0];
+      end
       key_upper_parts_s4[r] = key_parts(
         '{
             sum: upper_word(cross_odd_upper_s4[level_index(r)][0]),
@@ -114,6 +137,7 @@ module mgz_demap_rotated_side
       for (int m = 0; m < HALF_LEVELS; m++) begin
         slope_s5[m] <= multiple_terms(linear_s4, 2 * (2 * m + 1));
       end
+      below_lower_s5  <= below_lower_s4;
       curve_q[ST_KEY] <= curve_q[ST_KEY_LOWER];
       odd_q[ST_KEY]   <= odd_q[ST_KEY_LOWER];
     end
@@ -135,20 +159,28 @@ module mgz_demap_rotated_side
   logic [LEVELS:0] below_s5[LEVELS];
   logic [LEVELS-1:0] best_s5[LEVELS];
   logic [HALF_LEVELS-1:0] pick_s5[LEVELS];
+  logic signed [KEY_UPPER_W-1:0] threshold_upper_s5[1:STEPS];
+  logic signed [KEY_UPPER_W-1:0] key_upper_s5[LEVELS];
 
   always_comb begin
+    for (int j = 1; j <= STEPS; j++) begin
+      threshold_upper_s5[j] = KEY_UPPER_W'(threshold(partner_odd_s5, j) >>> KEY_LOWER_W);
+    end
     for (int r = 0; r < LEVELS; r++) begin
+      key_upper_s5[r] = KEY_UPPER_W'(key_q[ST_KEY][r] >>> KEY_LOWER_W);
       below_s5[r] = '0;
       below_s5[r][0] = 1'b1;
       for (int j = -STEPS; j <= STEPS; j++) begin
         if (!step_used(half_s5, j)) begin
           below_s5[r][j+HALF_LEVELS] = j < 0;
         end else if (j < 0) begin
-          below_s5[r][j+HALF_LEVELS] = key_q[ST_KEY][r] < threshold(partner_odd_s5, -j);
+          below_s5[r][j+HALF_LEVELS] = key_upper_s5[r] < threshold_upper_s5[-j] ||
+              (key_upper_s5[r] == threshold_upper_s5[-j] && below_lower_s5[r][j+HALF_LEVELS]);
         end else if (j == 0) begin
           below_s5[r][j+HALF_LEVELS] = key_q[ST_KEY][r][KEY_W-1];
         end else begin
-          below_s5[r][j+HALF_LEVELS] = ~key_q[ST_KEY][r] >= threshold(partner_odd_s5, j);
+          below_s5[r][j+HALF_LEVELS] = ~key_upper_s5[r] > threshold_upper_s5[j] ||
+              (~key_upper_s5[r] == threshold_upper_s5[j] && below_lower_s5[r][j+HALF_LEVELS]);
         end
       end
       for (int c = 0; c < LEVELS; c++) begin
