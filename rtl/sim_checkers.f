@@ -7,6 +7,7 @@ bitdi/mgz_bitdi_parity_chk.sv
 bitdi/mgz_bitdi_rows_chk.sv
 cellin/mgz_cellin_chk.sv
 demap/mgz_demap_chk.sv
+demap/mgz_demap_rotated_side_chk.sv
 ldpc/mgz_ldpc_chk.sv
 ldpc/mgz_ldpc_rotate_chk.sv
 out/mgz_out_chk.sv

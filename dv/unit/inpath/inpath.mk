@@ -24,8 +24,8 @@ INPATH_RTL := \
   rtl/bitdi/mgz_bitdi.sv
 
 INPATH_CHK := rtl/common/mgz_fifo_chk.sv rtl/common/mgz_ram_1r1w_chk.sv rtl/demap/mgz_demap_chk.sv \
-  rtl/bitdi/mgz_bitdi_chk.sv rtl/bitdi/mgz_bitdi_parity_chk.sv rtl/bitdi/mgz_bitdi_rows_chk.sv \
-  rtl/bitdi/mgz_bitdi_merge_chk.sv
+  rtl/demap/mgz_demap_rotated_side_chk.sv rtl/bitdi/mgz_bitdi_chk.sv rtl/bitdi/mgz_bitdi_parity_chk.sv \
+  rtl/bitdi/mgz_bitdi_rows_chk.sv rtl/bitdi/mgz_bitdi_merge_chk.sv
 
 # testbench style warnings are not lint findings of the design
 INPATH_VFLAGS := --binary $(VERILATOR_SPLIT) --timing --assert -Wno-fatal -Wno-lint -Wno-style \
