@@ -208,9 +208,10 @@ stage    classes 0 and 1                           class 2 (``mgz_demap_rotated`
          metrics (class 1), one level a stage      P and R
          from stage 3 to stage 7
 4                                                  keys (lower half), F and G (upper half)
-5                                                  keys (upper half), multiples of F and G
-6                                                  threshold comparisons, counts, base (lower
-                                                   half)
+5                                                  keys (upper half), multiples of F and G,
+                                                   threshold comparisons (lower bits)
+6                                                  threshold comparisons (upper bits), counts,
+                                                   base (lower half)
 7                                                  base (upper half), metric (lower half)
 8        raw metrics                               metric (upper half)
 9, 10    delay                                     label-bit minima
@@ -246,17 +247,21 @@ that the best level stays inside, and gives its unused slots the largest
 metric. Each slot compares its key with 14 thresholds and takes the middle
 step from its sign, 448 comparators a cell. The thresholds are ``R``, ``3R``,
 ``5R`` and ``7R`` shifted, and a comparison with a negative threshold
-``-4j*R`` is made as ``~K >= 4j*R``. ``e*e*R`` is picked one-hot from the odd
-square multiples of ``R``, and ``2c*K`` is added from the bits of ``c``.
+``-4j*R`` is made as ``~K >= 4j*R``. Each comparison is split like the key.
+Its lower 18 bits (the key's lower half and its zero bit) are compared in
+stage 5 with the other side's multiples of that stage, and its upper bits in
+stage 6, where the lower result counts only when they are equal. ``e*e*R``
+is picked one-hot from the odd square multiples of ``R``, and ``2c*K`` is
+added from the bits of ``c``.
 
 The rows and the columns are two instances of one module
 (``mgz_demap_rotated_side``), side 0 for the rows and side 1 for the columns.
 From stage 3 to stage 8 a side forms its own keys, thresholds, counts and slot
 metrics. It takes three values from the other side: the linear coefficient
 for its keys (``G`` for the rows), the quadratic coefficient times 1, 3, 5 and
-7 for its thresholds (``R`` to ``7R``), and that coefficient's odd square
-multiples for ``e*e*R``. The multiples of ``X / 2``, which both sides read,
-are formed once, in ``mgz_demap_rotated``.
+7 for its thresholds (``R`` to ``7R``, from stages 4 and 5), and that
+coefficient's odd square multiples for ``e*e*R``. The multiples of ``X / 2``,
+which both sides read, are formed once, in ``mgz_demap_rotated``.
 
 The eight label-bit minima of a side come from one tree of compare-selects
 (``mgz_demap_minima``). For 256-QAM, label bits 0 to 2 never split two

@@ -196,7 +196,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | --- | --- | --- | --- | --- | --- | --- |
 | registers | 68,247 | 15,511 | 53,029 (41,508) | +17 | +117 | `make synth-regs` |
 | cell input | 14,705 | 3,208 | 17,378 (15,135) | +47 | +45 | `make synth-cellin` |
-| demapper | 222,352 | 39,431 | 31,240 | +11 | +193 | `make synth-demap` |
+| demapper | 224,846 | 39,801 | 31,762 | +10 | +175 | `make synth-demap` |
 | bit deinterleaver | 218,506 | 52,367 | 51,826 (20,410) | +36 | +108 | `make synth-bitdi` |
 | pool | 53,241 | 10,132 | 226,597 (218,775) | +32 | -62 | `make synth-pool` |
 | sequencer | 11,291 | 2,330 | 1,767 | +2 | +56 | `make synth-seq` |
