@@ -156,8 +156,8 @@ module mgz_bitdi
   logic load_s0;
   mgz_lane_e load_lane;
   lane_cfg_t cur_cfg_q;
-  lane_pos_t cur_pos_q;
-  lane_flags_t cur_flags_q;
+  lane_pos_t cur_pos_s0;
+  lane_flags_t cur_flags_s0;
   lane_cfg_t cfg_next;
 
   assign bitdi_demap_ready = !skid_valid_q;
@@ -214,7 +214,7 @@ module mgz_bitdi
 
   assign lane_s0 = in_beat_s0.lane;
   assign lane_cfg_s0 = cur_cfg_q;
-  assign lane_pos_s0 = cur_pos_q;
+  assign lane_pos_s0 = cur_pos_s0;
   assign header_s0 = mgz_frame_hdr_t'(in_beat_s0.payload[BEAT_PAYLOAD_W-1:0]);
   assign table_word_s0 = mgz_tbl_word_t'(in_beat_s0.payload[BEAT_PAYLOAD_W-1:0]);
   assign is_llrs_s0 = in_beat_s0.kind == LBEAT_LLRS;
@@ -228,8 +228,8 @@ module mgz_bitdi
       - header_s0.k_groups;
   assign position_after_s0 = lane_pos_s0.position + POS_W'(bits_s0);
   assign column_row_s0 = lane_cfg_s0.mode == MODE_COLUMN_ROW;
-  assign table_ok_s0 = cur_flags_q.table_ok;
-  assign strided_s0 = cur_flags_q.strided;
+  assign table_ok_s0 = cur_flags_s0.table_ok;
+  assign strided_s0 = cur_flags_s0.strided;
 
   // BITS 2, 4, 6 or 8 and (2^h - 1)(|first| + |second|) <= ROT_REACH for the
   // two signed basis values of a rotated table word, h = bits / 2
@@ -313,9 +313,9 @@ module mgz_bitdi
   // a frame that ends in error is dropped like an aborted one, so no chunk
   // that it left incomplete is ever written
   assign drop_s0 = in_beat_s0.kind == LBEAT_ABORT || (closes_s0 && (!table_ok_s0
-      || (column_row_s0 && colrow_geometry_error[lane_s0]) || !cur_flags_q.count_ok));
+      || (column_row_s0 && colrow_geometry_error[lane_s0]) || !cur_flags_s0.count_ok));
 
-  assign write_s0 = is_llrs_s0 && cur_flags_q.writable;
+  assign write_s0 = is_llrs_s0 && cur_flags_s0.writable;
 
   // write plan of a sequential-mode beat
   logic [CHUNK_LANES*LLR_W-1:0] nat_rotated_s0;
@@ -361,7 +361,7 @@ module mgz_bitdi
     if (write_s0 && strided_s0 && parity_hold[lane_s0]) begin
       hazard_s0 = 1'b1;
     end
-    if (write_s0 && strided_s0 && parity_reading[lane_s0] && (BAND_W + 1)'(cur_flags_q.par_band_last)
+    if (write_s0 && strided_s0 && parity_reading[lane_s0] && (BAND_W + 1)'(cur_flags_s0.par_band_last)
         >= (BAND_W + 1)'(parity_band[lane_s0]) + (BAND_W + 1)'(2)) begin
       hazard_s0 = 1'b1;
     end
@@ -474,23 +474,68 @@ module mgz_bitdi
   // the state of the next beat's lane is selected as the beat is loaded, with
   // the beat that advances now forwarded, so the lane select is not on the
   // path through this stage
+  logic reload_s0;
+  logic forward_s0;
+  lane_cfg_t load_cfg_s0;
+  lane_pos_t load_pos_s0;
+  lane_flags_t load_flags_s0;
+  logic cur_fresh_q;
+  lane_pos_t fresh_pos_q;
+  lane_flags_t fresh_flags_q;
+  lane_pos_t held_pos_q;
+  lane_flags_t held_flags_q;
+
+  // A beat in s0 always advances as the next one loads, so the forward select
+  // is made without the stall.
+  assign reload_s0  = skid_valid_q || input_take;
+  assign forward_s0 = in_valid_s0 && lane_s0 == load_lane;
+
+  always_comb begin
+    if (forward_s0) begin
+      load_cfg_s0   = cfg_next;
+      load_pos_s0   = pos_next;
+      load_flags_s0 = flags_next;
+    end else begin
+      load_cfg_s0   = cfg_q[load_lane];
+      load_pos_s0   = pos_q[load_lane];
+      load_flags_s0 = flags_q[load_lane];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_cfg_q   <= '0;
-      cur_pos_q   <= '0;
-      cur_flags_q <= lane_flags('0, '0, LANE_MEM);
-    end else if (load_s0 && (skid_valid_q || input_take)) begin
-      if (advance_s0 && lane_s0 == load_lane) begin
-        cur_cfg_q   <= cfg_next;
-        cur_pos_q   <= pos_next;
-        cur_flags_q <= flags_next;
-      end else begin
-        cur_cfg_q   <= cfg_q[load_lane];
-        cur_pos_q   <= pos_q[load_lane];
-        cur_flags_q <= flags_q[load_lane];
+      cur_cfg_q <= '0;
+    end else if (load_s0 && reload_s0) begin
+      cur_cfg_q <= load_cfg_s0;
+    end
+  end
+
+  // The position and flags are loaded behind any new beat and the stall only
+  // sets the one flop that picks them or the held copy, which keeps the stall
+  // off their wide enables.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_fresh_q  <= 1'b0;
+      held_pos_q   <= '0;
+      held_flags_q <= lane_flags('0, '0, LANE_MEM);
+    end else begin
+      cur_fresh_q <= load_s0 && reload_s0;
+      if (cur_fresh_q) begin
+        held_pos_q   <= fresh_pos_q;
+        held_flags_q <= fresh_flags_q;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (reload_s0) begin
+      fresh_pos_q   <= load_pos_s0;
+      fresh_flags_q <= load_flags_s0;
+    end
+  end
+
+  assign cur_pos_s0   = cur_fresh_q ? fresh_pos_q : held_pos_q;
+  assign cur_flags_s0 = cur_fresh_q ? fresh_flags_q : held_flags_q;
 
   // plan register
   always_comb begin
@@ -692,7 +737,7 @@ module mgz_bitdi
       close_entry.kind = CHUNK_END_ERROR;
       close_entry.err = ERR_TABLE;
       close_entry.table_error = 1'b1;
-    end else if (!cur_flags_q.count_ok) begin
+    end else if (!cur_flags_s0.count_ok) begin
       close_entry.kind = CHUNK_END_ERROR;
       close_entry.err  = ERR_CELL_COUNT;
     end else begin

@@ -234,7 +234,7 @@ bind mgz_bitdi mgz_bitdi_chk #(
       (in_valid_s0 && lane_s0 == mgz_pkg::LANE_MEM) || flags_q[0] == lane_flags(
           cfg_q[0], pos_q[0], mgz_pkg::LANE_MEM
       ),
-      !in_valid_s0 || cur_flags_q == lane_flags(cur_cfg_q, cur_pos_q, lane_s0)
+      !in_valid_s0 || cur_flags_s0 == lane_flags(cur_cfg_q, cur_pos_s0, lane_s0)
     }),
     .column_mask_ok({
       g_colrow[1].u_colrow.column_used_q
