@@ -226,6 +226,21 @@ module mgz_demap
     end
   end
 
+  // The class 2 weighted components are formed from a copy of the cell, so
+  // that the weights' fan-out to the lane product pieces stays off their
+  // carry chains. The copy takes the offered payload every cycle, because an
+  // enable on 40 flops lengthened the input port path by about 400 ps, and it
+  // is read only in the cycle after a cell is taken.
+  mgz_cell_t rotated_cell_data_s0;
+  logic [CSI_W-1:0] rotated_weight_s0[2];
+
+  always_ff @(posedge clk) begin
+    rotated_cell_data_s0 <= mgz_cell_t'(cellin_demap_beat.payload[$bits(mgz_cell_t)-1:0]);
+  end
+
+  assign rotated_weight_s0[0] = cell_s0.csi;
+  assign rotated_weight_s0[1] = cell_s0.csi_q;
+
   // class 2 basis words and cells
   logic basis_write_s0;
   logic rotated_cell_s0;
@@ -422,7 +437,8 @@ module mgz_demap
       .basis_data     (table_word_s0.data[23:0]),
       .cell_valid     (rotated_cell_s0),
       .cell_lane      (rotated_lane_s0),
-      .cell_data      (cell_s0),
+      .cell_data      (rotated_cell_data_s0),
+      .cell_weight    (rotated_weight_s0),
       .cell_bits      (lane_bits_q[lane_s0]),
       .metric_valid   (rotated_valid_s10),
       .metric_one     (rotated_one_s10),

@@ -13,6 +13,7 @@ module mgz_demap_rotated
     input logic cell_valid,
     input mgz_lane_e cell_lane,
     input mgz_cell_t cell_data,
+    input logic [CSI_W-1:0] cell_weight[2],
     input logic [BPC_W-1:0] cell_bits,
     output logic metric_valid,
     output logic signed [METRIC_W-1:0] metric_one[OUT_BITS],
@@ -120,8 +121,8 @@ module mgz_demap_rotated
   // a sum and a carry word, and F, G, the keys and the metrics add their
   // lower halves a stage ahead of their upper halves.
 
-  // the weights times 6-bit pieces of the lane products, and times the
-  // components
+  // the weights times 6-bit pieces of the lane products (weights of the
+  // input stage's beat), and times the components (the cell's copy)
   logic signed [PIECE_PRODUCT_W-1:0] product_s1[PRODUCTS][2][PIECES];
   logic signed [SCALED_W-1:0] scaled_s1[2];
   logic signed [BASIS_W-1:0] basis_s1[2][2];
@@ -141,7 +142,7 @@ module mgz_demap_rotated
         end
         for (int k = 0; k < PRODUCTS; k++) begin
           for (int p = 0; p < PIECES; p++) begin
-            product_s1[k][c][p] <= weigh_piece(weight_s0[c], lane_product_q[cell_lane][k][c], p);
+            product_s1[k][c][p] <= weigh_piece(cell_weight[c], lane_product_q[cell_lane][k][c], p);
           end
         end
       end
