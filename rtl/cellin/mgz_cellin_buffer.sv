@@ -21,6 +21,8 @@ module mgz_cellin_buffer #(
   logic [ADDR_W-1:0] wr_pointer_q;
   logic [ADDR_W-1:0] rd_pointer_q;
   logic [ADDR_W:0] stored_q;
+  logic [ADDR_W:0] stored_above_q;
+  logic [ADDR_W:0] stored_below_q;
   logic ram_read;
   logic ram_read_q;
   logic [WIDTH-1:0] ram_data;
@@ -31,8 +33,10 @@ module mgz_cellin_buffer #(
   logic [1:0] skid_count_q;
   logic [1:0] skid_claimed;
 
-  // the fill level is kept in its own counter rather than taken as the
-  // pointer difference, to keep a subtractor off the room and pop paths
+  // The fill level is kept in its own counter rather than taken as the
+  // pointer difference, to keep a subtractor off the room and pop paths. The
+  // levels one above and one below it are registered too, so that the late
+  // push and read choices select a level instead of feeding an adder.
   assign stored = stored_q;
   assign room = (stored < (ADDR_W + 1)'(DEPTH));
 
@@ -42,15 +46,19 @@ module mgz_cellin_buffer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_pointer_q <= '0;
-      rd_pointer_q <= '0;
-      stored_q     <= '0;
-      ram_read_q   <= 1'b0;
+      wr_pointer_q   <= '0;
+      rd_pointer_q   <= '0;
+      stored_q       <= '0;
+      stored_above_q <= (ADDR_W + 1)'(1);
+      stored_below_q <= '1;
+      ram_read_q     <= 1'b0;
     end else if (flush) begin
-      wr_pointer_q <= '0;
-      rd_pointer_q <= '0;
-      stored_q     <= '0;
-      ram_read_q   <= 1'b0;
+      wr_pointer_q   <= '0;
+      rd_pointer_q   <= '0;
+      stored_q       <= '0;
+      stored_above_q <= (ADDR_W + 1)'(1);
+      stored_below_q <= '1;
+      ram_read_q     <= 1'b0;
     end else begin
       ram_read_q <= ram_read;
       if (push) begin
@@ -60,9 +68,13 @@ module mgz_cellin_buffer #(
         rd_pointer_q <= rd_pointer_q + ADDR_W'(1);
       end
       if (push && !ram_read) begin
-        stored_q <= stored_q + (ADDR_W + 1)'(1);
+        stored_q       <= stored_above_q;
+        stored_above_q <= stored_above_q + (ADDR_W + 1)'(1);
+        stored_below_q <= stored_q;
       end else if (ram_read && !push) begin
-        stored_q <= stored_q - (ADDR_W + 1)'(1);
+        stored_q       <= stored_below_q;
+        stored_above_q <= stored_q;
+        stored_below_q <= stored_below_q - (ADDR_W + 1)'(1);
       end
     end
   end
