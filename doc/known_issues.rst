@@ -458,23 +458,21 @@ Missed targets
   machine's other cores.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (README, Synthesis), the BCH decoder with
-  4 ps and the whole large build with 1 ps to spare. With ideal clocks and no
-  repair two units miss under the port budgets of ``syn/mgz.sdc``: the pool
-  by 62 ps (the cell input's frame request ``cellin_pool_alloc_req`` into
-  the subslot status ``sub_status_q``, a port path that no split of the
-  cycle between the two units fits) and the time deinterleaver on earlier
-  runs (its own item above). The whole builds miss by 123 ps (large,
-  ``make synth-top``, from the read pointer of the satellite FIFO's
-  crossing ``rd_binary_q`` into the cell input's loss counters
-  ``count_q``, through a gate of 44 loads and a ripple adder) and 91 ps
-  (small, ``make synth-top-small``, the sequencer's fetch from
-  ``arrive_bypass_q`` into ``seen_q``). The
-  whole-build figures have moved by up to about 170 ps between runs of
-  nearly the same RTL on paths of units that meet the clock alone, and the
-  sequencer's unit run with ideal clocks gave +56 ps in the synthesis step
-  of ``make pnr-seq`` and -103 ps in a ``make synth-seq`` run of the same
-  constraints, so margins of this size are not firm. Every layout run meets
-  the clock at both corners after routing (README, Layout).
+  4 ps and the whole small build with 7 ps to spare. With ideal clocks and
+  no repair both whole builds meet (+36 ps large, ``make synth-top``, and
+  +18 ps small, ``make synth-top-small``), and two units miss under the
+  port budgets of ``syn/mgz.sdc``: the pool by 62 ps (the cell input's
+  frame request ``cellin_pool_alloc_req`` into the subslot status
+  ``sub_status_q``, a port path that no split of the cycle between the two
+  units fits) and the time deinterleaver on earlier runs (its own item
+  above). In the whole builds the synthesis leaves nets of more than about
+  40 loads unbuffered for the layout, and its ideal-clock timing counts
+  them so, which a unit run of the same RTL does not do to the same
+  extent. A change in one unit can therefore move the worst whole-build
+  path into another unit, and whole-build figures have moved by tens of
+  picoseconds between runs of nearly the same RTL, so margins of this size
+  are not firm. Every layout run meets the clock at both corners after
+  routing (README, Layout).
 - Port budgets: the connections closest to their budget are the cell
   input's frame request to the pool (above), the pool's frame offer that
   the sequencer takes into ``seq_regs_desc_rd_valid`` (+5 to +8 ps at the
@@ -485,15 +483,16 @@ Missed targets
   each would give margin. The budgets count no wire delay between units,
   and the block's own outputs keep a minimum output delay of 5% of the
   period, so they promise no hold margin to the far side.
-- Clock, bit deinterleaver: re-timing an earlier small build's netlist
+- Clock, bit deinterleaver: re-timing the whole small build's netlist
   outside synthesis (``make synth-top-small-paths`` with
-  ``PATH_UNITS=u_bitdi``) gave the column-row unit's paths from its column
-  count (``columns_q``) and reorder bit through its stall into the enables
-  of its chunk and end slots at up to -208 ps, through nets of up to 232
-  loads. The columns in use are now a registered mask and the slot enables
-  no longer take the stall, but the input stage's stall still takes the
-  column-row stall after the unit's own advance net (about 240 loads in the
-  unit run). The whole-build re-timing has not been run again on this RTL.
+  ``PATH_UNITS=u_bitdi``), which buffers no wide net, gives the column-row
+  unit's path from its delay line's valid flags (``delay_valid_q``)
+  through its stall into its place registers (``place_q``) at -50 ps. The
+  columns in use are a registered mask, and neither the slot enables nor
+  the input stage's lane position and flag registers take the stall, but
+  the input stage's stall still takes the column-row stall after the
+  unit's own advance net (about 240 loads in the unit run), and it still
+  gates the beat and configuration registers of that stage.
 - Input rate: back-to-back memory frames reach the demapper without an idle
   cycle (``make test-cellin``, ``mem_back_to_back_frames``), but each frame's
   header and 64 table words still travel in the cell stream, so 65 cycles

@@ -1959,10 +1959,10 @@ first frame was granted, and from there the pool's room signal made
 =====================  ======================================  ==========
 run                    result                                  wall time
 =====================  ======================================  ==========
-``make gate-reset``    pass, 4,018 core cycles sampled         1 min
-``make gate-sim``      pass, 753 checks in 162,924 cycles      16 min
+``make gate-reset``    pass, 4,017 core cycles sampled         1 min
+``make gate-sim``      pass, 753 checks in 162,924 cycles      9 min
 =====================  ======================================  ==========
 
 Both runs were made on the netlist of the whole small build from ``make
-synth-top-small`` on the final RTL (778,416 cells and 143,421 flops), on a
+synth-top-small`` on the final RTL (784,426 cells and 144,028 flops), on a
 loaded machine, so their wall times include compilation and contention.
