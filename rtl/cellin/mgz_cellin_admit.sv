@@ -114,6 +114,10 @@ module mgz_cellin_admit
   mgz_stream_cfg_t stream_cfg;
   // verilator lint_on UNUSEDSIGNAL
   logic [SELECT_W-1:0] select;
+  logic [SELECT_W-1:0] select_q;
+  // verilator lint_off UNUSEDSIGNAL
+  mgz_stream_cfg_t request_cfg;
+  // verilator lint_on UNUSEDSIGNAL
   logic stream_exists;
   logic banks_match;
   logic mem_still_eligible;
@@ -126,6 +130,20 @@ module mgz_cellin_admit
   assign select = stream_exists ? stream[SELECT_W-1:0] : '0;
   assign stream_cfg = regs_all_stream_cfg[select];
 
+  // The slot request reads the stream's settings and index through a
+  // registered copy of the stream select, which keeps the lane and stream
+  // choice off the request port. The frame's lane and stream are set in the
+  // idle state, at least four cycles before the request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_q <= '0;
+    end else begin
+      select_q <= select;
+    end
+  end
+
+  assign request_cfg = regs_all_stream_cfg[select_q];
+
   // lookups
   assign admit_regs_modcod = sat_q.modcod;
   assign admit_regs_code_slot = (lane_q == LANE_SAT) ? entry_q.code_slot : mem_q.code_slot;
@@ -135,25 +153,25 @@ module mgz_cellin_admit
   assign banks_match = (regs_admit_code_bank == code_bank_q) && (regs_admit_table_bank == table_bank_q);
   assign expected = cells_per_frame(code_hdr_q.is_short, bits_q);
 
-  assign mem_still_eligible = regs_all_global_cfg.enable && stream_cfg.enable
-      && (stream_cfg.source == LANE_MEM) && !stream_cfg.pause && !flushed_q;
+  assign mem_still_eligible = regs_all_global_cfg.enable && request_cfg.enable
+      && (request_cfg.source == LANE_MEM) && !request_cfg.pause && !flushed_q;
 
   // slot request, valid once the banks are known to be still active and held until accepted
   always_comb begin
     frame = '0;
     frame.stream = stream;
     frame.lane = lane_q;
-    frame.index = index_q[select];
+    frame.index = index_q[select_q];
     frame.modcod = (lane_q == LANE_SAT) ? sat_q.modcod : mem_q.modcod;
     frame.is_short = code_hdr_q.is_short;
-    frame.bypass = stream_cfg.bypass;
+    frame.bypass = request_cfg.bypass;
     frame.code_slot = admit_regs_code_slot;
     frame.code_bank = code_bank_q;
     frame.table_set = admit_regs_table_set;
     frame.table_bank = table_bank_q;
-    frame.noise_scale = (lane_q == LANE_SAT) ? stream_cfg.sat_noise_scale : mem_q.noise_scale;
-    frame.iter_cap = stream_cfg.iter_cap;
-    frame.iter_budget = stream_cfg.iter_budget;
+    frame.noise_scale = (lane_q == LANE_SAT) ? request_cfg.sat_noise_scale : mem_q.noise_scale;
+    frame.iter_cap = request_cfg.iter_cap;
+    frame.iter_budget = request_cfg.iter_budget;
     frame.code = code_hdr_q;
   end
 

@@ -36,6 +36,8 @@ module mgz_cellin_chk
     input logic        mem_buffer_flush,
     input logic        mem_buffer_ram_read,
     input logic [31:0] mem_buffer_stored,
+    input logic [ 7:0] admit_select,
+    input logic [ 7:0] admit_select_q,
 
     input logic           cellin_pool_alloc_valid,
     input mgz_alloc_req_t cellin_pool_alloc_req,
@@ -144,6 +146,10 @@ module mgz_cellin_chk
   assert property (@(posedge clk) disable iff (!rst_n) int'(mem_buffer_stored) == mem_fill_q);
 
   // slot requests
+  alloc_select_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cellin_pool_alloc_valid |-> admit_select_q == admit_select);
+
   alloc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     cellin_pool_alloc_valid && !pool_cellin_alloc_ready |=> cellin_pool_alloc_valid
@@ -395,6 +401,8 @@ bind mgz_cellin mgz_cellin_chk u_mgz_cellin_chk (
     .mem_buffer_flush            (u_mem_cells.buffer_flush),
     .mem_buffer_ram_read         (u_mem_cells.u_buffer.ram_read),
     .mem_buffer_stored           (32'(u_mem_cells.buffer_stored)),
+    .admit_select                (8'(u_admit.select)),
+    .admit_select_q              (8'(u_admit.select_q)),
     .cellin_pool_alloc_valid     (cellin_pool_alloc_valid),
     .cellin_pool_alloc_req       (cellin_pool_alloc_req),
     .pool_cellin_alloc_ready     (pool_cellin_alloc_ready),
