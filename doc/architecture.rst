@@ -819,5 +819,5 @@ The parity row store has two banks for each parity stream and two streams for
 each input lane, and the boundary store one data RAM for each input lane. The
 bit deinterleaver keeps in flops its chunk registers, column gathers and slots
 (about 23,000 flops for both lanes), transposers (6,912), parity word queues
-(about 5,500) and boundary tags. Synthesis of the unit (``make synth-bitdi``)
-gives 52,367 flops and 89 fakeregfile_64x64 macros.
+(about 5,500) and boundary tags. Synthesis of the unit (the synthesis step
+of ``make pnr-bitdi``) gives 52,430 flops and 89 fakeregfile_64x64 macros.

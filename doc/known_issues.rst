@@ -405,9 +405,9 @@ Missed targets
   that were then registered apart, so the ideal-clock figure is not firm.
 
 - Flops: the bit deinterleaver keeps its column gathers and slots in flops by
-  design and holds 52,367 flops (``make synth-bitdi``), against a target of
-  19,200. The parity word queues are among them, and their share was not
-  measured apart.
+  design and holds 52,430 flops (the synthesis step of ``make pnr-bitdi``),
+  against a target of 19,200. The parity word queues are among them, and
+  their share was not measured apart.
 
 - Formal: the decoder-hazard proofs are bounded (depths 15 and 18 at four
   column groups), not complete. ``abc pdr`` timed out after 15 minutes, and
@@ -457,10 +457,10 @@ Missed targets
   layout ran on the other six cores, so the figure depends on the load on the
   machine's other cores.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block (README, Synthesis), the BCH decoder with
-  4 ps and the whole small build with 7 ps to spare. With ideal clocks and
-  no repair both whole builds meet (+36 ps large, ``make synth-top``, and
-  +18 ps small, ``make synth-top-small``), and two units miss under the
+  estimate of the laid-out block (README, Synthesis), the whole large build
+  with 2 ps and the BCH decoder with 4 ps to spare. With ideal clocks and
+  no repair both whole builds meet (+63 ps large, ``make synth-top``, and
+  +22 ps small, ``make synth-top-small``), and two units miss under the
   port budgets of ``syn/mgz.sdc``: the pool by 62 ps (the cell input's
   frame request ``cellin_pool_alloc_req`` into the subslot status
   ``sub_status_q``, a port path that no split of the cycle between the two

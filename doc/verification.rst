@@ -1964,5 +1964,5 @@ run                    result                                  wall time
 =====================  ======================================  ==========
 
 Both runs were made on the netlist of the whole small build from ``make
-synth-top-small`` on the final RTL (784,426 cells and 144,028 flops), on a
+synth-top-small`` on the final RTL (784,627 cells and 144,029 flops), on a
 loaded machine, so their wall times include compilation and contention.

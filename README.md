@@ -157,10 +157,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +14 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +7 ps | `make synth-top-small` |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | +36 ps (not firm, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | +18 ps (not firm, see the known issues) | `make synth-top-small` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +2 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +13 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | +63 ps (not firm, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | +22 ps (not firm, see the known issues) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.6% lines, 98.9% branches (the time deinterleaver's unit included); every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 75.9 minutes, passed, with layout runs on the other six cores for its first 40 minutes (aim missed, see the known issues) | `.ci/run` |
 
@@ -195,22 +195,22 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | unit | cells | flops | area (um^2) | slack, estimate (ps) | slack, ideal clock (ps) | make target |
 | --- | --- | --- | --- | --- | --- | --- |
 | registers | 68,247 | 15,511 | 53,029 (41,508) | +17 | +117 | `make synth-regs` |
-| cell input | 14,705 | 3,208 | 17,378 (15,135) | +47 | +45 | `make synth-cellin` |
-| demapper | 224,846 | 39,801 | 31,762 | +10 | +175 | `make synth-demap` |
-| bit deinterleaver | 218,506 | 52,367 | 51,826 (20,410) | +36 | +108 | `make synth-bitdi` |
+| cell input | 15,100 | 3,312 | 17,445 (15,135) | +32 | +102 | `make synth-cellin` |
+| demapper | 225,013 | 39,841 | 31,785 | +45 | +150 | `make synth-demap` |
+| bit deinterleaver | 219,705 | 52,430 | 51,834 (20,410) | +91 | +97 | `make synth-bitdi` |
 | pool | 53,241 | 10,132 | 226,597 (218,775) | +32 | -62 | `make synth-pool` |
-| sequencer | 11,291 | 2,330 | 1,767 | +2 | +56 | `make synth-seq` |
+| sequencer | 11,681 | 2,337 | 1,821 | +14 | +78 | `make synth-seq` |
 | LDPC core | 334,107 | 42,910 | 180,860 (137,200) | +13 | +92 | `make synth-ldpc` |
 | BCH decoder | 181,235 | 10,544 | 24,854 | +4 | +163 | `make synth-bch` |
 | output | 9,221 | 1,390 | 1,264 | +110 | +205 | `make synth-out` |
-| whole large build | 1,107,221 | 179,831 | 588,773 (433,028) | +14 | +36 | `make synth-top` |
-| whole small build | 784,426 | 144,028 | 426,571 (314,403) | +7 | +18 | `make synth-top-small` |
+| whole large build | 1,108,821 | 179,834 | 588,871 (433,028) | +2 | +63 | `make synth-top` |
+| whole small build | 784,627 | 144,029 | 426,535 (314,403) | +13 | +22 | `make synth-top-small` |
 
 Every row comes from a run on the final RTL with the constraints of
-`syn/mgz.sdc`. The rows of the cell input, demapper, sequencer, BCH decoder
-and output unit are the synthesis steps of their layout runs (`make
-pnr-<unit>`, the same script and settings as `make synth-<unit>`), the
-others runs of the make target given. In the unit runs every port between
+`syn/mgz.sdc`. The rows of the cell input, demapper, bit deinterleaver,
+sequencer, BCH decoder and output unit are the synthesis steps of their
+layout runs (`make pnr-<unit>`, the same script and settings as `make
+synth-<unit>`), the others runs of the make target given. In the unit runs every port between
 units carries the share of the cycle that `syn/mgz.sdc` gives its
 connection (doc/architecture.rst, Port budgets), so that the shares of a
 path from a register of one unit to a register of another add up to one
@@ -262,13 +262,13 @@ take any value (see the known issues).
 | run | cells | macros | area (um^2) | utilization | setup WNS / TNS, WC | hold WNS / TNS, WC | setup WNS / TNS, BC | hold WNS / TNS, BC | unrouted nets | DRC | equivalence | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | output | 11,804 | 0 | 1,435 | 51.5% | +239 / 0 | +24 / 0 | +348 / 0 | +17 / 0 | 0 | 0 | equal | `make pnr-out` |
-| sequencer | 12,515 | 0 | 1,832 | 47.5% | +132 / 0 | +26 / 0 | +406 / 0 | +17 / 0 | 0 | 0 | equal | `make pnr-seq` |
-| cell input | 34,180 | 66 | 18,708 | 47.6% | +74 / 0 | +19 / 0 | +154 / 0 | +18 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
+| sequencer | 13,082 | 0 | 1,889 | 47.6% | +101 / 0 | +20 / 0 | +394 / 0 | +16 / 0 | 0 | 0 | equal | `make pnr-seq` |
+| cell input | 35,075 | 66 | 18,748 | 47.6% | +68 / 0 | +22 / 0 | +152 / 0 | +19 / 0 | 0 | 0 | equal, x as any value | `make pnr-cellin` |
 | registers | 101,254 | 72 | 55,316 | 46.5% | +50 / 0 | +22 / 0 | +183 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-regs` |
-| demapper | 246,547 | 0 | 32,770 | 47.3% | +300 / 0 | +39 / 0 | +379 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
+| demapper | 248,419 | 0 | 33,247 | 47.1% | +300 / 0 | +27 / 0 | +379 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
 | BCH decoder | 253,668 | 0 | 29,505 | 29.7% | +338 / 0 | +17 / 0 | +529 / 0 | +15 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
 | pool | 168,446 | 414 | 237,216 | 46.2% | +95 / 0 | +16 / 0 | +225 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
-| bit deinterleaver | 252,776 | 89 | 54,300 | 46.9% | +446 / 0 | +42 / 0 | +565 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
+| bit deinterleaver | 254,646 | 89 | 54,435 | 46.9% | +464 / 0 | +37 / 0 | +586 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 622,180 | 679 | 202,369 | 38.1% | +113 / 0 | +47 / 0 | +216 / 0 | +22 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 | whole small build | 1,237,264 | 992 | 454,526 | 36.8% | +247 / 0 | +57 / 0 | +723 / 0 | +18 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
