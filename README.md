@@ -270,7 +270,7 @@ take any value (see the known issues).
 | pool | 168,446 | 414 | 237,216 | 46.2% | +95 / 0 | +16 / 0 | +225 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
 | bit deinterleaver | 254,646 | 89 | 54,435 | 46.9% | +464 / 0 | +37 / 0 | +586 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 622,180 | 679 | 202,369 | 38.1% | +113 / 0 | +47 / 0 | +216 / 0 | +22 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
-| whole small build | 1,237,264 | 992 | 454,526 | 36.8% | +247 / 0 | +57 / 0 | +723 / 0 | +18 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
+| whole small build | 1,260,829 | 992 | 456,489 | 36.9% | +275 / 0 | +17 / 0 | +746 / 0 | +7 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Time and cell deinterleaver, as a unit
 
