@@ -115,6 +115,16 @@ def run_held_code(rng):
     return descs
 
 
+def layout_descs(rng, layout):
+    """Descriptors of the groups of each layer in order, with random shifts."""
+    descs = []
+    for layer in layout:
+        for group in layer:
+            descs.append(Desc(group, int(rng.integers(CIRC))))
+        descs[-1].last = True
+    return descs
+
+
 def zero_shift_code(graph):
     """A small graph over the first groups, then layers of 20 that touch the
     rest of the 45 short groups; every shift is zero."""
@@ -160,12 +170,7 @@ def stop_wait_codes(rng):
     behind = [[3] + list(range(4, 15)), list(range(15, 30)), list(range(30, 45)) + [0, 1, 2]]
     codes = []
     for layout in (waiting, ready, behind):
-        descs = []
-        for layer in layout:
-            for group in layer:
-                descs.append(Desc(group, int(rng.integers(CIRC))))
-            descs[-1].last = True
-        codes.append(descs)
+        codes.append(layout_descs(rng, layout))
     return codes
 
 
@@ -176,12 +181,7 @@ def strand_code(rng):
     in the window, and in a frame's last pass nothing is fetched behind it."""
     layout = [list(range(0, 7)) + list(range(9, 18)), list(range(18, 31)),
               list(range(31, 45)) + [7, 8], [7, 8, 2, 1]]
-    descs = []
-    for layer in layout:
-        for group in layer:
-            descs.append(Desc(group, int(rng.integers(CIRC))))
-        descs[-1].last = True
-    return descs
+    return layout_descs(rng, layout)
 
 
 def encode(rng, descs, groups, layers):
@@ -257,12 +257,7 @@ def degree_code(rng, degree):
     """Five layers over the 45 short groups, the first of degree entries."""
     layout = [list(range(degree)), list(range(degree, 45)) + list(range(0, 4)), list(range(4, 19)),
               list(range(19, 34)), list(range(34, 45)) + list(range(0, 4))]
-    descs = []
-    for layer in layout:
-        for group in layer:
-            descs.append(Desc(group, int(rng.integers(CIRC))))
-        descs[-1].last = True
-    return descs
+    return layout_descs(rng, layout)
 
 
 def model_fault(descs, groups):
