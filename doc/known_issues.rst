@@ -443,19 +443,24 @@ Missed targets
   properties run in simulation with flush on, where a flushed frame may leave
   without a sign at the pool's ports and is then no longer followed.
 
-- CI time: ``.ci/run`` on a clean clone of the final tree's code (the later
-  commits change documents only), confined to two cores with an empty home
-  directory, passed in 4,555 s (75.9 minutes), while layout and gate-level
-  runs used the other six cores for its first 40 minutes. ``make test``
-  passed 2,270 tests with none failed, and coverage gave 99.6% of lines and
-  98.9% of branches. That is inside the limit of 80 minutes, with little
-  margin, and far from the aim of 30 minutes. ``make formal`` (4,423 s) and
-  ``make coverage`` (3,707 s) end last, because the proofs run one after
-  another and the deinterleaver's bounded control proof ``tdi_order`` took
-  1,834 s of it on the shared cores. No run on a quiet machine was made of
-  this tree; the tree before it took 71.7 minutes so. An earlier run took 100.1 minutes while
-  layout ran on the other six cores, so the figure depends on the load on the
-  machine's other cores.
+- CI time: ``.ci/run`` on a clean clone of the final tree, confined to two
+  cores (``taskset -c 2,3``) with an empty home directory, passed in
+  5,161 s (86.0 minutes) with 9,065 s of user and 543 s of system
+  time. ``make test`` passed 2,348 tests with none failed, and coverage gave
+  99.6% of lines and 99.0% of branches. That misses the limit of 80
+  minutes, and the aim of 30. On two cores the run cannot end within 80
+  minutes while its CPU time exceeds 9,600 s. A run of the same RTL from
+  an earlier commit, on cores 0 and 1 while layout used other cores for its
+  first 35 minutes, took 5,366 s (89.4 minutes) with 9,867 s of CPU time.
+  In that run every step took 18% to 25% more CPU time than in the
+  71.7-minute run of :doc:`verification`, ``make formal`` among them
+  (2,490 s against 2,017 s), most of whose time goes to the time
+  deinterleaver's proofs, which are unchanged since that run. Most of the
+  growth is therefore in the machine's speed, not in the work. The
+  newest top-level test, ``sat_overflow_rate``, adds about 2% of the
+  top-level simulation cycles. ``make formal`` ends last, because its
+  proofs run one after another and ``tdi_order`` and ``tdi_deep`` take
+  about 2,000 s each on the shared cores.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (README, Synthesis), the whole large build
   with 2 ps and the BCH decoder with 4 ps to spare. With ideal clocks and
