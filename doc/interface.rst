@@ -202,11 +202,11 @@ free, as soon as the demapper frees one:
   lost back to back before a marker fits.
 
 With the core clock at its rate the FIFO can still fill when the port sends,
-back to back, frames cut short to fewer than about 70 cells or dropped frames
-of one or two cells, because an admitted frame costs the lane its 65 header
-and table cycles and a frame start dropped at the FIFO head about 3.5 core
-cycles. Their losses count as OVERFLOW, like those of frames that arrive
-before the FIFO has drained.
+back to back, dropped frames of up to seven cells or frames cut short to fewer
+than about 84 cells. The lane spends about 8 core cycles on a dropped frame and
+about 84 on an admitted one besides one cycle for each of its cells, while the
+port brings a cell every two core cycles. Their losses count as OVERFLOW, like
+those of frames that arrive before the FIFO has drained.
 
 Cells that follow a loss are discarded up to the next frame start that finds
 room. Cells that find the clock crossing in front of the FIFO full, which

@@ -286,12 +286,9 @@ These do not fail a test today.
 - ``sat_overflow_rate`` fills the satellite FIFO at the stated clock rates
   with dropped one-cell frames, and ``sat_overflow_loss`` by stopping the
   core clock. No top-level test fills it with frames cut short back to
-  back. ``sat_overflow_rate`` prints 9.1 core cycles for each frame start
-  dropped at the FIFO head in both builds (``DROP RATE``), where
-  :doc:`interface` (Overflow) gives about 3.5, and in trial runs of the
-  test with dropped frames of three and of four cells back to back the FIFO
-  overflowed too, while that section names frames of one or two cells. The
-  figure is printed, not checked.
+  back, and the core cycles that ``sat_overflow_rate`` prints for each
+  frame start dropped at the FIFO head (``DROP RATE``) are not checked
+  against :doc:`interface` (Overflow).
 - Under Verilator 5.052 each call of the cell-input bench's ``sat_send``
   made from a loop, after the loop's first, loses its first cell, and a
   reduced case shows the same for any task that ends by writing ``tvalid``
