@@ -53,7 +53,7 @@ module mgz_bitdi_chk
   assert property (@(posedge clk) disable iff (!rst_n) column_mask_ok == '1)
   else $error("column-row mask of columns in use disagrees with the column count");
 
-  // the geometry's masked row compare against the product it stands for
+  // the geometry's row compare against the full product
   assert property (@(posedge clk) disable iff (!rst_n) frame_fits_ok == '1)
   else $error("column-row frame length check disagrees with rows times columns");
 
@@ -246,12 +246,12 @@ bind mgz_bitdi mgz_bitdi_chk #(
       g_colrow[1].u_colrow.u_geometry.columns == '0
           || g_colrow[1].u_colrow.u_geometry.columns > 6'(mgz_pkg::MAX_COLUMNS)
           || g_colrow[1].u_colrow.u_geometry.frame_fits == (
-          18'(g_colrow[1].u_colrow.u_geometry.rows) * 18'(g_colrow[1].u_colrow.u_geometry.columns)
-          == (g_colrow[1].u_colrow.u_geometry.frame_short ? 18'(mgz_pkg::N_SHORT) : 18'(mgz_pkg::N_NORMAL))),
+          32'(g_colrow[1].u_colrow.u_geometry.rows) * 32'(g_colrow[1].u_colrow.u_geometry.columns)
+          == (g_colrow[1].u_colrow.u_geometry.frame_short ? 32'(mgz_pkg::N_SHORT) : 32'(mgz_pkg::N_NORMAL))),
       g_colrow[0].u_colrow.u_geometry.columns == '0
           || g_colrow[0].u_colrow.u_geometry.columns > 6'(mgz_pkg::MAX_COLUMNS)
           || g_colrow[0].u_colrow.u_geometry.frame_fits == (
-          18'(g_colrow[0].u_colrow.u_geometry.rows) * 18'(g_colrow[0].u_colrow.u_geometry.columns)
-          == (g_colrow[0].u_colrow.u_geometry.frame_short ? 18'(mgz_pkg::N_SHORT) : 18'(mgz_pkg::N_NORMAL)))
+          32'(g_colrow[0].u_colrow.u_geometry.rows) * 32'(g_colrow[0].u_colrow.u_geometry.columns)
+          == (g_colrow[0].u_colrow.u_geometry.frame_short ? 32'(mgz_pkg::N_SHORT) : 32'(mgz_pkg::N_NORMAL)))
     })
 );

@@ -169,55 +169,40 @@ module mgz_bitdi_geometry
   assign second_group = second_group_q;
   assign second_start = second_start_q;
 
-  // The row count times the column count must give the frame length in the
-  // check's POS_W + 1 bits. For a count c = odd * 2^a that product is the
-  // length exactly when the low POS_W + 1 - a bits of the row count hold one
-  // value, so each count is a masked compare with constants and no multiplier
-  // is left on this path.
+  // row count of every column count that divides the frame, built at elaboration
   typedef struct packed {
     logic found;
-    logic [ROW_W-1:0] mask;
-    logic [ROW_W-1:0] value;
-  } rows_match_t;
+    logic [ROW_W-1:0] rows;
+  } frame_rows_t;
 
-  function automatic rows_match_t rows_match(int unsigned count, int unsigned frame_bits);
-    rows_match_t match;
-    longint unsigned twos;
-    longint unsigned odd;
-    longint unsigned modulus;
-    longint unsigned inverse;
-    longint unsigned first;
-    twos = 0;
-    for (int bit_index = 0; bit_index < COLUMN_W; bit_index++) begin
-      if (twos == longint'(bit_index) && !count[bit_index]) begin
-        twos++;
+  typedef frame_rows_t [COLUMNS:0] frame_rows_table_t;
+
+  function automatic frame_rows_table_t frame_rows_table(int unsigned frame_bits);
+    frame_rows_table_t table_out;
+    for (int unsigned count = 0; count <= COLUMNS; count++) begin
+      table_out[count] = '0;
+      if (count != 0) begin
+        if (frame_bits % count == 0 && frame_bits / count < (1 << ROW_W)) begin
+          table_out[count].found = 1'b1;
+          table_out[count].rows  = ROW_W'(frame_bits / count);
+        end
       end
     end
-    odd = longint'(count) >> twos;
-    modulus = 64'd1 << (64'(POS_W) + 1 - twos);
-    inverse = odd;
-    for (int step = 0; step < 5; step++) begin
-      inverse = (inverse * (64'd2 - odd * inverse)) % modulus;
-    end
-    first = ((longint'(frame_bits) >> twos) * inverse) % modulus;
-    match.found = longint'(frame_bits) % (64'd1 << twos) == 0
-        && (modulus <= (64'd1 << ROW_W) || first < (64'd1 << ROW_W));
-    match.mask = (modulus < (64'd1 << ROW_W)) ? ROW_W'(modulus - 1) : '1;
-    match.value = ROW_W'(first);
-    if (!match.found) begin
-      match = '0;
-    end
-    return match;
+    return table_out;
   endfunction
 
+  localparam frame_rows_table_t ROWS_NORMAL = frame_rows_table(N_NORMAL);
+  localparam frame_rows_table_t ROWS_SHORT = frame_rows_table(N_SHORT);
+
+  // the row count must be exactly N / columns
   logic frame_fits;
 
   always_comb begin
-    rows_match_t match;
+    frame_rows_t expected;
     frame_fits = 1'b0;
     for (int c = 1; c <= COLUMNS; c++) begin
-      match = rows_match(c, frame_short ? N_SHORT : N_NORMAL);
-      if (columns == (COLUMN_W + 1)'(c) && match.found && (rows & match.mask) == match.value) begin
+      expected = frame_short ? ROWS_SHORT[c] : ROWS_NORMAL[c];
+      if (columns == (COLUMN_W + 1)'(c) && expected.found && rows == expected.rows) begin
         frame_fits = 1'b1;
       end
     end
