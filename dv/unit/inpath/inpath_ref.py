@@ -180,12 +180,45 @@ def llr_beat_word(lane, kind, last, payload):
     return (lane << 75) | (kind << 73) | (last << 72) | payload
 
 
+# table set words, doc/interface.rst "Table sets"
+
+COLUMN_WORDS = 24
+
+
+def ilv_words(words, n, mode, reorder, columns, rows, twists, demux, spare):
+    """ILV, ROWS and the column words. ROWS is N / COLUMNS unless given, and
+    spare sets column words past COLUMNS, by column."""
+    if rows is None:
+        rows = n // columns if columns else 0
+    assert 0 <= columns < 32 and 0 <= rows < 1 << 16, "ILV field out of its bits"
+    words[2] = mode | (int(reorder) << 4) | (columns << 8)
+    words[3] = int(rows)
+    for c in range(min(columns, COLUMN_WORDS)):
+        assert 0 <= twists[c] < 1 << 16 and 0 <= demux[c] < 32, "column field out of its bits"
+        words[40 + c] = int(twists[c]) | (int(demux[c]) << 16)
+    for c, word in (spare or {}).items():
+        assert columns <= c < COLUMN_WORDS
+        words[40 + c] = int(word)
+
+
+def signed12(value):
+    value &= 0xFFF
+    return value - (1 << 12) if value & 0x800 else value
+
+
+def table_basis(words):
+    return (signed12(words[4]), signed12(words[4] >> 12),
+            signed12(words[5]), signed12(words[5] >> 12))
+
+
 class Frame:
     payload_free = False
 
     def __init__(self, rng, lane, subslot, modulation, is_short, k_groups, reorder,
                  cells=None, abort_at=None, mode=0, columns=1, twists=None, demux=None,
-                 abort_code=ERR_NONE, stray_basis=False):
+                 abort_code=ERR_NONE, stray_basis=False, rows=None, spare=None,
+                 table_bits=None, table_class=None):
+        assert 0 <= k_groups < 1 << 8, "K_GROUPS out of its bits"
         self.lane = lane
         self.subslot = subslot
         self.is_short = is_short
@@ -209,6 +242,11 @@ class Frame:
             bits, pi, pq, labels = search_set(modulation, rng)
             npoints = len(pi)
             mod_class = 0
+        # a BITS or CLASS written outside the rules leaves the demapper's
+        # llrs undefined, so only the ends of the frame's beats are checked
+        if table_bits is not None or table_class is not None:
+            self.payload_free = True
+            bits = bits if table_bits is None else table_bits
         self.bits = bits
         self.mod_class = mod_class
         self.mode = mode
@@ -243,12 +281,10 @@ class Frame:
         shift = int(max(0, min(63, np.round(np.log2(typical / 8.0)))))
         self.llrs = weigh(raw, (csi * noise_scale) >> 8, shift)
 
-        words[0] = mod_class | (bits << 4) | (npoints << 8) | (shift << 16)
+        written_class = mod_class if table_class is None else table_class
+        words[0] = written_class | (bits << 4) | (npoints << 8) | (shift << 16)
         words[1] = step
-        words[2] = mode | (int(reorder) << 4) | (columns << 8)
-        words[3] = self.n // columns
-        for c in range(columns):
-            words[40 + c] = int(self.twists[c]) | (int(self.demux[c]) << 16)
+        ilv_words(words, self.n, mode, reorder, columns, rows, self.twists, self.demux, spare)
         if mod_class == 0:
             for j in range(npoints):
                 words[8 + j] = (int(pi[j]) & 0xFFF) | ((int(pq[j]) & 0xFFF) << 12) | (int(labels[j]) << 24)
@@ -264,29 +300,39 @@ class Frame:
         self.table_ok = self.served()
 
     def served(self):
-        """The table sets that doc/interface.rst lists as served by the bit deinterleaver."""
-        bits, groups = self.bits, self.n // CIRC
+        """The table sets that doc/interface.rst lists as served by the bit
+        deinterleaver, judged on the fields as written in the table words."""
+        words = self.words
+        mod_class, bits = words[0] & 0x3, (words[0] >> 4) & 0xF
+        mode, reorder, columns = words[2] & 0x3, (words[2] >> 4) & 0x1, (words[2] >> 8) & 0x1F
+        rows = words[3] & 0xFFFF
+        groups = self.n // CIRC
         q = groups - self.k_groups
-        if self.mod_class == 0:
+        if mod_class == 0:
             ok = 2 <= bits <= 5
-        elif self.mod_class == 1:
+        elif mod_class == 1:
             ok = 2 <= bits <= 12 and bits % 2 == 0
+        elif mod_class == 2:
+            ok = (self.lane == 0 and bits in (2, 4, 6, 8)
+                  and basis_in_range(table_basis(words), bits))
         else:
-            ok = self.lane == 0 and bits in (2, 4, 6, 8) and basis_in_range(self.basis, bits)
+            ok = False
         ok = ok and self.k_groups < groups
-        if self.mode == 0:
-            return ok and (not self.reorder or bits <= q <= 135)
-        if self.mode != 1:
+        if mode == 0:
+            return ok and (not reorder or bits <= q <= 135)
+        if mode != 1:
             return False
-        columns = self.columns
-        rows = self.n // columns
-        ok = (ok and columns in (bits, 2 * bits) and columns <= 24 and rows * columns == self.n
-              and all(t < rows for t in self.twists[:columns])
-              and sorted(self.demux[:columns]) == list(range(columns)))
-        if self.reorder:
+        # ROWS in all of its 16 bits, and only the set's own column words
+        if not (columns in (bits, 2 * bits) and columns <= COLUMN_WORDS
+                and rows * columns == self.n):
+            return False
+        twists = [words[40 + c] & 0xFFFF for c in range(columns)]
+        demux = [(words[40 + c] >> 16) & 0x1F for c in range(columns)]
+        ok = ok and all(t < rows for t in twists) and sorted(demux) == list(range(columns))
+        if reorder:
             parity_columns = [c for c in range(columns) if (c + 1) * rows > self.k]
             ok = (ok and len(parity_columns) <= 2 and q <= 72
-                  and all(self.twists[c] == 0 for c in parity_columns))
+                  and all(twists[c] == 0 for c in parity_columns))
         return ok
 
     def beats(self):
@@ -395,7 +441,7 @@ class RotatedFrame(Frame):
     def __init__(self, rng, lane, subslot, modulation, is_short, k_groups, reorder, basis,
                  bits=None, cells=None, abort_at=None, mode=0, columns=1, twists=None,
                  demux=None, abort_code=ERR_NONE, noise_scale=None, shift=None,
-                 weight_top=255):
+                 weight_top=255, rows=None, spare=None):
         self.lane = lane
         self.subslot = subslot
         self.is_short = is_short
@@ -468,14 +514,11 @@ class RotatedFrame(Frame):
         words = [0] * 64
         words[0] = 2 | (self.bits << 4) | (int(rng.integers(1, 33)) << 8) | (shift << 16)
         words[1] = int(rng.integers(0, 1 << 12))
-        words[2] = mode | (int(reorder) << 4) | (columns << 8)
-        words[3] = self.n // columns
         words[4] = (u1 & 0xFFF) | ((u2 & 0xFFF) << 12)
         words[5] = (v1 & 0xFFF) | ((v2 & 0xFFF) << 12)
         for j in range(32):
             words[8 + j] = int(rng.integers(0, 1 << 29))
-        for c in range(columns):
-            words[40 + c] = int(self.twists[c]) | (int(self.demux[c]) << 16)
+        ilv_words(words, self.n, mode, reorder, columns, rows, self.twists, self.demux, spare)
         self.words = words
         self.header = hdr_payload(subslot, is_short, k_groups, self.noise_scale,
                                   int(rng.integers(0, 8)))
