@@ -97,12 +97,25 @@ INPATH_RUNS := \
   rot_reset_mid:52:+ready=60+hold=3000+gap=10 \
   rot_shift_ends:53:+no_stall=1 \
   rot_shift_ends:54:+ready=60+hold=3000+gap=10 \
-  rot_scale_max:55:+no_stall=1
+  rot_scale_max:55:+no_stall=1 \
+  colrow_rows_wrap16:124:+no_stall=1 \
+  table_columns_edges:125:+ready=80+hold=5000 \
+  table_twist_edges:126:+ready=80+hold=5000 \
+  table_demux_edges:127:+ready=80+hold=5000 \
+  table_groups_edges:128:+ready=80+hold=5000 \
+  table_class_edges:129:+ready=80+hold=5000 \
+  rot_basis_wrap:130:+ready=80+hold=5000
 
 # runs that fail today and are listed in the known issues; they run in
 # test-inpath only, so that the mutant runs in the simulator never count a
 # failure that is already there as a kill
-INPATH_KNOWN_RUNS :=
+INPATH_KNOWN_RUNS := \
+  colrow_rows_wrap:120:+no_stall=1 \
+  colrow_rows_wrap:121:+ready=60+hold=3000+gap=10 \
+  colrow_rows_wrap_short:122:+no_stall=1 \
+  colrow_rows_wrap_short:123:+ready=60+hold=3000+gap=10 \
+  colrow_wide_lanes:2:+no_stall=1 \
+  colrow_wide_lanes:3:+no_stall=1
 
 .PHONY: test-inpath lint-inpath inpath-refs
 

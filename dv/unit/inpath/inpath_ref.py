@@ -619,6 +619,20 @@ def check_reach(name, frames):
         need(any(fig["raw_bits"] >= 33 for fig in figures), "no raw metric reaches 33 bits")
 
 
+def one_twist(rng, columns, twist):
+    """No twist but one, on a random column."""
+    twists = [0] * columns
+    twists[int(rng.integers(0, columns))] = twist
+    return twists
+
+
+def swap_demux(rng, columns, old, new):
+    """A random DEMUX list with entry old written as new."""
+    demux = [int(d) for d in rng.permutation(columns)]
+    demux[demux.index(old)] = new
+    return demux
+
+
 def interleave(rng, per_lane, lane_share):
     merged_beats, cursor = [], [0, 0]
     total = sum(len(b) for b in per_lane)
@@ -958,6 +972,204 @@ def scenario(name, rng):
         f.append(RotatedFrame(rng, 0, 1, "rqam64", 1, 30, True, random_basis(rng, 6)))
         f.append(Frame(rng, 1, 2, "qam16", 1, 30, True))
         f.append(RotatedFrame(rng, 0, 3, "rqam256", 1, 36, True, limit_basis(rng, 8)))
+    elif name == "colrow_rows_wrap":
+        # normal column-row frames whose ROWS * COLUMNS is N plus a multiple
+        # of 2^18 (16 columns of 20434, 36818 and 53202 rows, 8 of 40868 and
+        # 24 of 35468), each followed by a served frame on its lane
+        f.append(Frame(rng, 0, 1, "qam256", 0, 90, False, mode=1, columns=16, rows=20434))
+        f.append(Frame(rng, 0, 2, "qam256", 1, 36, False, mode=1, columns=8))
+        f.append(Frame(rng, 0, 3, "qam4096", 0, 120, False, mode=1, columns=24, rows=35468))
+        f.append(Frame(rng, 0, 4, "qam4096", 1, 36, False, mode=1, columns=24,
+                       twists=rng.integers(0, 675, 24), demux=rng.permutation(24)))
+        f.append(Frame(rng, 0, 5, "qam256", 0, 150, False, mode=1, columns=16, rows=53202,
+                       twists=rng.integers(0, 4050, 16), demux=rng.permutation(16)))
+        f.append(Frame(rng, 0, 6, "qam256", 0, 150, False, mode=1, columns=16,
+                       twists=rng.integers(0, 4050, 16), demux=rng.permutation(16)))
+        f.append(Frame(rng, 1, 7, "qam256", 0, 120, False, mode=1, columns=16, rows=36818))
+        f.append(Frame(rng, 1, 8, "qam16", 1, 30, False, mode=1, columns=8))
+        f.append(Frame(rng, 1, 9, "qam256", 0, 90, False, mode=1, columns=8, rows=40868,
+                       twists=rng.integers(0, 8100, 8)))
+        f.append(Frame(rng, 1, 10, "qam256", 1, 36, False, mode=1, columns=8,
+                       twists=rng.integers(0, 2025, 8), demux=rng.permutation(8)))
+    elif name == "colrow_rows_wrap_short":
+        # the same for short frames (8 columns of 34793 rows, at one and two
+        # cells a row, and 24 of 33443); the set with parity reordering is
+        # served with the right ROWS, and its parity columns refuse it too
+        f.append(Frame(rng, 0, 1, "qam256", 1, 36, False, mode=1, columns=8, rows=34793))
+        f.append(Frame(rng, 0, 2, "qam256", 1, 36, False, mode=1, columns=8))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 30, False, mode=1, columns=24, rows=33443))
+        f.append(Frame(rng, 0, 4, "qam4096", 1, 30, False, mode=1, columns=24))
+        f.append(Frame(rng, 0, 5, "qam16", 1, 36, True, mode=1, columns=8, rows=34793))
+        f.append(Frame(rng, 0, 6, "qam16", 1, 36, True, mode=1, columns=8))
+        f.append(Frame(rng, 1, 7, "qam16", 1, 30, False, mode=1, columns=8, rows=34793))
+        f.append(Frame(rng, 1, 8, "qam16", 1, 30, False, mode=1, columns=8))
+        f.append(Frame(rng, 1, 9, "qam4096", 1, 40, False, mode=1, columns=24, rows=33443,
+                       twists=rng.integers(0, 675, 24), demux=rng.permutation(24)))
+        f.append(Frame(rng, 1, 10, "qam4096", 1, 40, False, mode=1, columns=24,
+                       twists=rng.integers(0, 675, 24), demux=rng.permutation(24)))
+    elif name == "colrow_rows_wrap16":
+        # ROWS * COLUMNS equal to N plus a multiple of 2^16 that is not one of
+        # 2^18, on 2, 4, 6, 10, 12 and 20 columns
+        f.append(Frame(rng, 0, 1, "qam4096", 0, 150, False, mode=1, columns=12, rows=21784))
+        f.append(Frame(rng, 0, 2, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 0, 3, "qpsk", 1, 20, False, mode=1, columns=2, rows=40868))
+        f.append(Frame(rng, 0, 4, "qam1024", 1, 30, False, mode=1, columns=20, rows=17194))
+        f.append(Frame(rng, 0, 5, "qam1024", 1, 30, False, mode=1, columns=20, rows=49962))
+        f.append(Frame(rng, 0, 6, "qam1024", 1, 30, False, mode=1, columns=20))
+        f.append(Frame(rng, 0, 7, "qam4096", 1, 30, False, mode=1, columns=12, rows=17734))
+        f.append(Frame(rng, 0, 8, "qam1024", 1, 30, False, mode=1, columns=10, rows=34388))
+        f.append(Frame(rng, 0, 9, "qam1024", 1, 30, False, mode=1, columns=10))
+        f.append(Frame(rng, 1, 10, "qam16", 1, 30, False, mode=1, columns=4, rows=20434))
+        f.append(Frame(rng, 1, 11, "qam16", 1, 30, False, mode=1, columns=4, rows=53202))
+        f.append(Frame(rng, 1, 12, "16apsk", 1, 30, False, mode=1, columns=4))
+        f.append(Frame(rng, 1, 13, "qam64", 1, 30, False, mode=1, columns=6, rows=35468))
+        f.append(Frame(rng, 1, 14, "32apsk", 1, 30, False, mode=1, columns=10, rows=34388))
+        f.append(Frame(rng, 1, 15, "qam64", 1, 30, False, mode=1, columns=6))
+    elif name == "colrow_wide_lanes":
+        # served column-row frames side by side, 24 columns at two cells a row
+        # on the memory lane and 12 at one cell a row on the satellite lane,
+        # so that both lanes' last rows complete chunks in the same cycles
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 30, False, mode=1, columns=24))
+        f.append(Frame(rng, 1, 2, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 30, False, mode=1, columns=24))
+        f.append(Frame(rng, 1, 4, "qam4096", 1, 30, False, mode=1, columns=12))
+    elif name == "table_columns_edges":
+        # COLUMNS 0, 1, half, three times BITS and 25 to 31, the last with
+        # ROWS * COLUMNS equal to N where it can be, ROWS next to N / COLUMNS,
+        # 0, 65535 and N / COLUMNS plus 2^12 and 2^13, 16 columns on a short
+        # frame, and a served set with its spare column words full
+        f.append(Frame(rng, 0, 1, "qam256", 1, 36, False, mode=1, columns=24))
+        f.append(Frame(rng, 0, 2, "qam256", 1, 36, False, mode=1, columns=16, rows=1012))
+        f.append(Frame(rng, 0, 3, "qam256", 1, 36, False, mode=1, columns=16, rows=1013))
+        f.append(Frame(rng, 0, 4, "qam256", 1, 36, False, mode=1, columns=16,
+                       rows=1012 + (1 << 14)))
+        f.append(Frame(rng, 0, 5, "qam256", 1, 36, False, mode=1, columns=8))
+        f.append(Frame(rng, 0, 6, "qam4096", 1, 30, False, mode=1, columns=25))
+        f.append(Frame(rng, 0, 7, "qam4096", 1, 30, False, mode=1, columns=30))
+        f.append(Frame(rng, 0, 8, "qam4096", 1, 30, False, mode=1, columns=28, rows=579))
+        f.append(Frame(rng, 0, 9, "qam4096", 1, 30, False, mode=1, columns=31, rows=0xFFFF))
+        f.append(Frame(rng, 0, 10, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 1, 11, "qam4096", 1, 30, False, mode=1, columns=0))
+        f.append(Frame(rng, 1, 12, "qam4096", 1, 30, False, mode=1, columns=0, rows=N_SHORT // 12))
+        f.append(Frame(rng, 1, 13, "qam4096", 1, 30, False, mode=1, columns=6))
+        f.append(Frame(rng, 1, 14, "qam64", 1, 30, False, mode=1, columns=1))
+        f.append(Frame(rng, 1, 15, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 1, 16, "qam4096", 1, 30, False, mode=1, columns=12, rows=1349))
+        f.append(Frame(rng, 1, 17, "qam4096", 1, 30, False, mode=1, columns=12, rows=1351))
+        f.append(Frame(rng, 1, 18, "qam4096", 1, 30, False, mode=1, columns=12,
+                       rows=1350 + (1 << 12)))
+        f.append(Frame(rng, 1, 19, "qam4096", 1, 30, False, mode=1, columns=12,
+                       rows=1350 + (1 << 13)))
+        f.append(Frame(rng, 1, 20, "qam4096", 1, 30, False, mode=1, columns=12, rows=0))
+        f.append(Frame(rng, 1, 21, "qam4096", 1, 30, False, mode=1, columns=12, rows=0xFFFF))
+        f.append(Frame(rng, 1, 22, "qam4096", 1, 30, False, mode=1, columns=12,
+                       spare={c: 0xFFFF | (31 << 16) for c in range(12, 24)}))
+    elif name == "table_twist_edges":
+        # one TWIST of a 24-column set (675 rows) at ROWS and ROWS + 1, at
+        # powers of two from 2^10 alone or plus a value below ROWS, at
+        # ROWS + 2^15 and at 65535; then 4,050 rows with 2^12 and 2^15 + 1,
+        # twists of ROWS - 1 on every column, and spare column words at 65535
+        for subslot, twist in enumerate([675, 676, 1 << 10, (1 << 10) + 674, (1 << 11) + 1,
+                                         (1 << 12) + 100, 1 << 13, (1 << 14) + 674, 1 << 15,
+                                         (1 << 15) + 675, 0xFFFF], start=1):
+            f.append(Frame(rng, subslot % 2, subslot, "qam4096", 1, 30, False, mode=1,
+                           columns=24, twists=one_twist(rng, 24, twist),
+                           demux=rng.permutation(24)))
+        f.append(Frame(rng, 1, 12, "qam16", 1, 30, False, mode=1, columns=4,
+                       twists=one_twist(rng, 4, 1 << 12)))
+        f.append(Frame(rng, 0, 13, "qam16", 1, 30, False, mode=1, columns=4,
+                       twists=one_twist(rng, 4, (1 << 15) + 1)))
+        f.append(Frame(rng, 0, 14, "qam4096", 1, 30, False, mode=1, columns=24, twists=[674] * 24))
+        f.append(Frame(rng, 1, 15, "qam4096", 1, 30, False, mode=1, columns=12,
+                       twists=rng.integers(0, 1350, 12),
+                       spare={c: 0xFFFF | (int(rng.integers(0, 32)) << 16) for c in range(12, 24)}))
+        f.append(Frame(rng, 0, 16, "qam4096", 1, 30, False, mode=1, columns=24,
+                       twists=rng.integers(0, 675, 24)))
+    elif name == "table_demux_edges":
+        # a DEMUX entry at COLUMNS, at 24 to 31, at a used entry plus a power
+        # of two, and a repeated entry, with served sets between, one of them
+        # with repeated and out-of-range entries in its spare column words
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 5, 24)))
+        f.append(Frame(rng, 1, 2, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 7, 31)))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 12, 28)))
+        f.append(Frame(rng, 1, 4, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 0, 17)))
+        f.append(Frame(rng, 0, 5, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=swap_demux(rng, 8, 5, 13)))
+        f.append(Frame(rng, 1, 6, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=swap_demux(rng, 8, 0, 8)))
+        f.append(Frame(rng, 0, 7, "qam4096", 1, 30, False, mode=1, columns=12,
+                       demux=swap_demux(rng, 12, 3, 19)))
+        f.append(Frame(rng, 1, 8, "qam4096", 1, 30, False, mode=1, columns=12,
+                       demux=swap_demux(rng, 12, 3, 15)))
+        f.append(Frame(rng, 0, 9, "qam16", 1, 30, False, mode=1, columns=4,
+                       demux=swap_demux(rng, 4, 2, 6)))
+        f.append(Frame(rng, 1, 10, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=swap_demux(rng, 8, 1, 31)))
+        f.append(Frame(rng, 0, 11, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=rng.permutation(24)))
+        f.append(Frame(rng, 1, 12, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=rng.permutation(8),
+                       spare={c: (int(rng.integers(0, 32)) << 16) for c in range(8, 24)}))
+        f.append(Frame(rng, 0, 13, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=rng.permutation(8)))
+    elif name == "table_groups_edges":
+        # K_GROUPS at and past the group count, up to 255, Q of 136, 180 and
+        # 128 where the rules allow 135 and 72, too many parity columns, and
+        # K_GROUPS 0 on a short frame with parity reordering, which is served
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 45, False))
+        f.append(Frame(rng, 1, 2, "qam4096", 1, 255, True))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 45, False, mode=1, columns=12))
+        f.append(Frame(rng, 1, 4, "qam4096", 1, 46, True))
+        f.append(Frame(rng, 0, 5, "qam4096", 1, 0, True))
+        f.append(Frame(rng, 1, 6, "qam4096", 1, 44, False))
+        f.append(Frame(rng, 0, 7, "qam4096", 0, 180, False))
+        f.append(Frame(rng, 1, 8, "qam4096", 0, 44, True))
+        f.append(Frame(rng, 0, 9, "qam4096", 0, 0, True))
+        f.append(Frame(rng, 1, 10, "qam4096", 1, 255, True, mode=1, columns=12))
+        f.append(Frame(rng, 1, 11, "qam16", 1, 0, True, mode=1, columns=4))
+        f.append(Frame(rng, 0, 12, "qpsk", 0, 52, True, mode=1, columns=2))
+        f.append(Frame(rng, 0, 13, "qam4096", 1, 40, True, mode=1, columns=12))
+        f.append(Frame(rng, 1, 14, "qam4096", 0, 45, True))
+    elif name == "table_class_edges":
+        # CLASS 3, CLASS 0 with BITS 6, 10 and 12, CLASS 1 with odd BITS and
+        # CLASS 2 with BITS 12, all of which divide N, each followed by a
+        # served frame on its lane
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 30, False, table_class=3))
+        f.append(Frame(rng, 0, 2, "qam4096", 1, 30, False))
+        f.append(Frame(rng, 1, 3, "8psk", 1, 30, False, table_bits=6))
+        f.append(Frame(rng, 1, 4, "8psk", 1, 30, False))
+        f.append(Frame(rng, 0, 5, "32apsk", 1, 30, False, table_bits=10))
+        f.append(Frame(rng, 0, 6, "32apsk", 1, 30, False))
+        f.append(Frame(rng, 1, 7, "16apsk", 1, 30, False, table_bits=12))
+        f.append(Frame(rng, 1, 8, "qam4096", 1, 30, False))
+        f.append(Frame(rng, 0, 9, "qam256", 1, 30, False, table_bits=9))
+        f.append(Frame(rng, 1, 10, "qam16", 1, 30, False, table_bits=5))
+        f.append(Frame(rng, 1, 11, "qam16", 1, 30, False))
+        f.append(Frame(rng, 0, 12, "qam16", 1, 30, False, table_bits=3))
+        f.append(RotatedFrame(rng, 0, 13, "rqam16", 1, 30, False, random_basis(rng, 4), bits=12))
+        f.append(RotatedFrame(rng, 0, 14, "rqam64", 1, 30, False, limit_basis(rng, 6)))
+    elif name == "rot_basis_wrap":
+        # bases whose (2**h - 1) * (|U1| + |U2|) or the Q sum passes 2047 by
+        # a little more than 2^12 to 2^15, or is 4096 itself, each followed by
+        # a basis at the limit
+        f.append(RotatedFrame(rng, 0, 1, "rqam256", 1, 36, False, (137, -137, 50, -50)))
+        f.append(RotatedFrame(rng, 0, 2, "rqam256", 1, 36, False, limit_basis(rng, 8)))
+        f.append(RotatedFrame(rng, 0, 3, "rqam256", 1, 36, False, (547, 0, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 4, "rqam256", 1, 36, False, (-1093, 0, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 5, "rqam256", 1, 36, False, (-2048, 137, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 6, "rqam256", 1, 36, False, (100, 0, 137, -137)))
+        f.append(RotatedFrame(rng, 0, 7, "rqam256", 1, 36, False, (100, 0, -2048, -2048)))
+        f.append(RotatedFrame(rng, 0, 8, "rqam256", 1, 36, False, limit_basis(rng, 8)))
+        f.append(RotatedFrame(rng, 0, 9, "rqam64", 1, 30, False, (586, 0, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 10, "rqam64", 1, 30, False, limit_basis(rng, 6)))
+        f.append(RotatedFrame(rng, 0, 11, "rqam16", 1, 30, False, (0, -1366, 100, 0)))
+        f.append(RotatedFrame(rng, 0, 12, "rqam16", 1, 30, False, limit_basis(rng, 4)))
+        f.append(RotatedFrame(rng, 0, 13, "rqpsk", 1, 20, False, (-2048, -2048, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 14, "rqpsk", 1, 20, False, limit_basis(rng, 2)))
     else:
         raise ValueError(name)
     return f
