@@ -180,12 +180,45 @@ def llr_beat_word(lane, kind, last, payload):
     return (lane << 75) | (kind << 73) | (last << 72) | payload
 
 
+# table set words, doc/interface.rst "Table sets"
+
+COLUMN_WORDS = 24
+
+
+def ilv_words(words, n, mode, reorder, columns, rows, twists, demux, spare):
+    """ILV, ROWS and the column words. ROWS is N / COLUMNS unless given, and
+    spare sets column words past COLUMNS, by column."""
+    if rows is None:
+        rows = n // columns if columns else 0
+    assert 0 <= columns < 32 and 0 <= rows < 1 << 16, "ILV field out of its bits"
+    words[2] = mode | (int(reorder) << 4) | (columns << 8)
+    words[3] = int(rows)
+    for c in range(min(columns, COLUMN_WORDS)):
+        assert 0 <= twists[c] < 1 << 16 and 0 <= demux[c] < 32, "column field out of its bits"
+        words[40 + c] = int(twists[c]) | (int(demux[c]) << 16)
+    for c, word in (spare or {}).items():
+        assert columns <= c < COLUMN_WORDS
+        words[40 + c] = int(word)
+
+
+def signed12(value):
+    value &= 0xFFF
+    return value - (1 << 12) if value & 0x800 else value
+
+
+def table_basis(words):
+    return (signed12(words[4]), signed12(words[4] >> 12),
+            signed12(words[5]), signed12(words[5] >> 12))
+
+
 class Frame:
     payload_free = False
 
     def __init__(self, rng, lane, subslot, modulation, is_short, k_groups, reorder,
                  cells=None, abort_at=None, mode=0, columns=1, twists=None, demux=None,
-                 abort_code=ERR_NONE, stray_basis=False):
+                 abort_code=ERR_NONE, stray_basis=False, rows=None, spare=None,
+                 table_bits=None, table_class=None):
+        assert 0 <= k_groups < 1 << 8, "K_GROUPS out of its bits"
         self.lane = lane
         self.subslot = subslot
         self.is_short = is_short
@@ -209,6 +242,11 @@ class Frame:
             bits, pi, pq, labels = search_set(modulation, rng)
             npoints = len(pi)
             mod_class = 0
+        # a BITS or CLASS written outside the rules leaves the demapper's
+        # llrs undefined, so only the ends of the frame's beats are checked
+        if table_bits is not None or table_class is not None:
+            self.payload_free = True
+            bits = bits if table_bits is None else table_bits
         self.bits = bits
         self.mod_class = mod_class
         self.mode = mode
@@ -243,12 +281,10 @@ class Frame:
         shift = int(max(0, min(63, np.round(np.log2(typical / 8.0)))))
         self.llrs = weigh(raw, (csi * noise_scale) >> 8, shift)
 
-        words[0] = mod_class | (bits << 4) | (npoints << 8) | (shift << 16)
+        written_class = mod_class if table_class is None else table_class
+        words[0] = written_class | (bits << 4) | (npoints << 8) | (shift << 16)
         words[1] = step
-        words[2] = mode | (int(reorder) << 4) | (columns << 8)
-        words[3] = self.n // columns
-        for c in range(columns):
-            words[40 + c] = int(self.twists[c]) | (int(self.demux[c]) << 16)
+        ilv_words(words, self.n, mode, reorder, columns, rows, self.twists, self.demux, spare)
         if mod_class == 0:
             for j in range(npoints):
                 words[8 + j] = (int(pi[j]) & 0xFFF) | ((int(pq[j]) & 0xFFF) << 12) | (int(labels[j]) << 24)
@@ -264,29 +300,39 @@ class Frame:
         self.table_ok = self.served()
 
     def served(self):
-        """The table sets that doc/interface.rst lists as served by the bit deinterleaver."""
-        bits, groups = self.bits, self.n // CIRC
+        """The table sets that doc/interface.rst lists as served by the bit
+        deinterleaver, judged on the fields as written in the table words."""
+        words = self.words
+        mod_class, bits = words[0] & 0x3, (words[0] >> 4) & 0xF
+        mode, reorder, columns = words[2] & 0x3, (words[2] >> 4) & 0x1, (words[2] >> 8) & 0x1F
+        rows = words[3] & 0xFFFF
+        groups = self.n // CIRC
         q = groups - self.k_groups
-        if self.mod_class == 0:
+        if mod_class == 0:
             ok = 2 <= bits <= 5
-        elif self.mod_class == 1:
+        elif mod_class == 1:
             ok = 2 <= bits <= 12 and bits % 2 == 0
+        elif mod_class == 2:
+            ok = (self.lane == 0 and bits in (2, 4, 6, 8)
+                  and basis_in_range(table_basis(words), bits))
         else:
-            ok = self.lane == 0 and bits in (2, 4, 6, 8) and basis_in_range(self.basis, bits)
+            ok = False
         ok = ok and self.k_groups < groups
-        if self.mode == 0:
-            return ok and (not self.reorder or bits <= q <= 135)
-        if self.mode != 1:
+        if mode == 0:
+            return ok and (not reorder or bits <= q <= 135)
+        if mode != 1:
             return False
-        columns = self.columns
-        rows = self.n // columns
-        ok = (ok and columns in (bits, 2 * bits) and columns <= 24 and rows * columns == self.n
-              and all(t < rows for t in self.twists[:columns])
-              and sorted(self.demux[:columns]) == list(range(columns)))
-        if self.reorder:
+        # ROWS in all of its 16 bits, and only the set's own column words
+        if not (columns in (bits, 2 * bits) and columns <= COLUMN_WORDS
+                and rows * columns == self.n):
+            return False
+        twists = [words[40 + c] & 0xFFFF for c in range(columns)]
+        demux = [(words[40 + c] >> 16) & 0x1F for c in range(columns)]
+        ok = ok and all(t < rows for t in twists) and sorted(demux) == list(range(columns))
+        if reorder:
             parity_columns = [c for c in range(columns) if (c + 1) * rows > self.k]
             ok = (ok and len(parity_columns) <= 2 and q <= 72
-                  and all(self.twists[c] == 0 for c in parity_columns))
+                  and all(twists[c] == 0 for c in parity_columns))
         return ok
 
     def beats(self):
@@ -395,7 +441,7 @@ class RotatedFrame(Frame):
     def __init__(self, rng, lane, subslot, modulation, is_short, k_groups, reorder, basis,
                  bits=None, cells=None, abort_at=None, mode=0, columns=1, twists=None,
                  demux=None, abort_code=ERR_NONE, noise_scale=None, shift=None,
-                 weight_top=255):
+                 weight_top=255, rows=None, spare=None):
         self.lane = lane
         self.subslot = subslot
         self.is_short = is_short
@@ -468,14 +514,11 @@ class RotatedFrame(Frame):
         words = [0] * 64
         words[0] = 2 | (self.bits << 4) | (int(rng.integers(1, 33)) << 8) | (shift << 16)
         words[1] = int(rng.integers(0, 1 << 12))
-        words[2] = mode | (int(reorder) << 4) | (columns << 8)
-        words[3] = self.n // columns
         words[4] = (u1 & 0xFFF) | ((u2 & 0xFFF) << 12)
         words[5] = (v1 & 0xFFF) | ((v2 & 0xFFF) << 12)
         for j in range(32):
             words[8 + j] = int(rng.integers(0, 1 << 29))
-        for c in range(columns):
-            words[40 + c] = int(self.twists[c]) | (int(self.demux[c]) << 16)
+        ilv_words(words, self.n, mode, reorder, columns, rows, self.twists, self.demux, spare)
         self.words = words
         self.header = hdr_payload(subslot, is_short, k_groups, self.noise_scale,
                                   int(rng.integers(0, 8)))
@@ -574,6 +617,20 @@ def check_reach(name, frames):
             need(any(fig["below"] > 0 and fig["clamp_pos"] > 0 and fig["clamp_neg"] > 0
                      for fig in own), f"no {bits}-bit frame both clamps and keeps llrs")
         need(any(fig["raw_bits"] >= 33 for fig in figures), "no raw metric reaches 33 bits")
+
+
+def one_twist(rng, columns, twist):
+    """No twist but one, on a random column."""
+    twists = [0] * columns
+    twists[int(rng.integers(0, columns))] = twist
+    return twists
+
+
+def swap_demux(rng, columns, old, new):
+    """A random DEMUX list with entry old written as new."""
+    demux = [int(d) for d in rng.permutation(columns)]
+    demux[demux.index(old)] = new
+    return demux
 
 
 def interleave(rng, per_lane, lane_share):
@@ -915,6 +972,204 @@ def scenario(name, rng):
         f.append(RotatedFrame(rng, 0, 1, "rqam64", 1, 30, True, random_basis(rng, 6)))
         f.append(Frame(rng, 1, 2, "qam16", 1, 30, True))
         f.append(RotatedFrame(rng, 0, 3, "rqam256", 1, 36, True, limit_basis(rng, 8)))
+    elif name == "colrow_rows_wrap":
+        # normal column-row frames whose ROWS * COLUMNS is N plus a multiple
+        # of 2^18 (16 columns of 20434, 36818 and 53202 rows, 8 of 40868 and
+        # 24 of 35468), each followed by a served frame on its lane
+        f.append(Frame(rng, 0, 1, "qam256", 0, 90, False, mode=1, columns=16, rows=20434))
+        f.append(Frame(rng, 0, 2, "qam256", 1, 36, False, mode=1, columns=8))
+        f.append(Frame(rng, 0, 3, "qam4096", 0, 120, False, mode=1, columns=24, rows=35468))
+        f.append(Frame(rng, 0, 4, "qam4096", 1, 36, False, mode=1, columns=24,
+                       twists=rng.integers(0, 675, 24), demux=rng.permutation(24)))
+        f.append(Frame(rng, 0, 5, "qam256", 0, 150, False, mode=1, columns=16, rows=53202,
+                       twists=rng.integers(0, 4050, 16), demux=rng.permutation(16)))
+        f.append(Frame(rng, 0, 6, "qam256", 0, 150, False, mode=1, columns=16,
+                       twists=rng.integers(0, 4050, 16), demux=rng.permutation(16)))
+        f.append(Frame(rng, 1, 7, "qam256", 0, 120, False, mode=1, columns=16, rows=36818))
+        f.append(Frame(rng, 1, 8, "qam16", 1, 30, False, mode=1, columns=8))
+        f.append(Frame(rng, 1, 9, "qam256", 0, 90, False, mode=1, columns=8, rows=40868,
+                       twists=rng.integers(0, 8100, 8)))
+        f.append(Frame(rng, 1, 10, "qam256", 1, 36, False, mode=1, columns=8,
+                       twists=rng.integers(0, 2025, 8), demux=rng.permutation(8)))
+    elif name == "colrow_rows_wrap_short":
+        # the same for short frames (8 columns of 34793 rows, at one and two
+        # cells a row, and 24 of 33443); the set with parity reordering is
+        # served with the right ROWS, and its parity columns refuse it too
+        f.append(Frame(rng, 0, 1, "qam256", 1, 36, False, mode=1, columns=8, rows=34793))
+        f.append(Frame(rng, 0, 2, "qam256", 1, 36, False, mode=1, columns=8))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 30, False, mode=1, columns=24, rows=33443))
+        f.append(Frame(rng, 0, 4, "qam4096", 1, 30, False, mode=1, columns=24))
+        f.append(Frame(rng, 0, 5, "qam16", 1, 36, True, mode=1, columns=8, rows=34793))
+        f.append(Frame(rng, 0, 6, "qam16", 1, 36, True, mode=1, columns=8))
+        f.append(Frame(rng, 1, 7, "qam16", 1, 30, False, mode=1, columns=8, rows=34793))
+        f.append(Frame(rng, 1, 8, "qam16", 1, 30, False, mode=1, columns=8))
+        f.append(Frame(rng, 1, 9, "qam4096", 1, 40, False, mode=1, columns=24, rows=33443,
+                       twists=rng.integers(0, 675, 24), demux=rng.permutation(24)))
+        f.append(Frame(rng, 1, 10, "qam4096", 1, 40, False, mode=1, columns=24,
+                       twists=rng.integers(0, 675, 24), demux=rng.permutation(24)))
+    elif name == "colrow_rows_wrap16":
+        # ROWS * COLUMNS equal to N plus a multiple of 2^16 that is not one of
+        # 2^18, on 2, 4, 6, 10, 12 and 20 columns
+        f.append(Frame(rng, 0, 1, "qam4096", 0, 150, False, mode=1, columns=12, rows=21784))
+        f.append(Frame(rng, 0, 2, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 0, 3, "qpsk", 1, 20, False, mode=1, columns=2, rows=40868))
+        f.append(Frame(rng, 0, 4, "qam1024", 1, 30, False, mode=1, columns=20, rows=17194))
+        f.append(Frame(rng, 0, 5, "qam1024", 1, 30, False, mode=1, columns=20, rows=49962))
+        f.append(Frame(rng, 0, 6, "qam1024", 1, 30, False, mode=1, columns=20))
+        f.append(Frame(rng, 0, 7, "qam4096", 1, 30, False, mode=1, columns=12, rows=17734))
+        f.append(Frame(rng, 0, 8, "qam1024", 1, 30, False, mode=1, columns=10, rows=34388))
+        f.append(Frame(rng, 0, 9, "qam1024", 1, 30, False, mode=1, columns=10))
+        f.append(Frame(rng, 1, 10, "qam16", 1, 30, False, mode=1, columns=4, rows=20434))
+        f.append(Frame(rng, 1, 11, "qam16", 1, 30, False, mode=1, columns=4, rows=53202))
+        f.append(Frame(rng, 1, 12, "16apsk", 1, 30, False, mode=1, columns=4))
+        f.append(Frame(rng, 1, 13, "qam64", 1, 30, False, mode=1, columns=6, rows=35468))
+        f.append(Frame(rng, 1, 14, "32apsk", 1, 30, False, mode=1, columns=10, rows=34388))
+        f.append(Frame(rng, 1, 15, "qam64", 1, 30, False, mode=1, columns=6))
+    elif name == "colrow_wide_lanes":
+        # served column-row frames side by side, 24 columns at two cells a row
+        # on the memory lane and 12 at one cell a row on the satellite lane,
+        # so that both lanes' last rows complete chunks in the same cycles
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 30, False, mode=1, columns=24))
+        f.append(Frame(rng, 1, 2, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 30, False, mode=1, columns=24))
+        f.append(Frame(rng, 1, 4, "qam4096", 1, 30, False, mode=1, columns=12))
+    elif name == "table_columns_edges":
+        # COLUMNS 0, 1, half, three times BITS and 25 to 31, the last with
+        # ROWS * COLUMNS equal to N where it can be, ROWS next to N / COLUMNS,
+        # 0, 65535 and N / COLUMNS plus 2^12 and 2^13, 16 columns on a short
+        # frame, and a served set with its spare column words full
+        f.append(Frame(rng, 0, 1, "qam256", 1, 36, False, mode=1, columns=24))
+        f.append(Frame(rng, 0, 2, "qam256", 1, 36, False, mode=1, columns=16, rows=1012))
+        f.append(Frame(rng, 0, 3, "qam256", 1, 36, False, mode=1, columns=16, rows=1013))
+        f.append(Frame(rng, 0, 4, "qam256", 1, 36, False, mode=1, columns=16,
+                       rows=1012 + (1 << 14)))
+        f.append(Frame(rng, 0, 5, "qam256", 1, 36, False, mode=1, columns=8))
+        f.append(Frame(rng, 0, 6, "qam4096", 1, 30, False, mode=1, columns=25))
+        f.append(Frame(rng, 0, 7, "qam4096", 1, 30, False, mode=1, columns=30))
+        f.append(Frame(rng, 0, 8, "qam4096", 1, 30, False, mode=1, columns=28, rows=579))
+        f.append(Frame(rng, 0, 9, "qam4096", 1, 30, False, mode=1, columns=31, rows=0xFFFF))
+        f.append(Frame(rng, 0, 10, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 1, 11, "qam4096", 1, 30, False, mode=1, columns=0))
+        f.append(Frame(rng, 1, 12, "qam4096", 1, 30, False, mode=1, columns=0, rows=N_SHORT // 12))
+        f.append(Frame(rng, 1, 13, "qam4096", 1, 30, False, mode=1, columns=6))
+        f.append(Frame(rng, 1, 14, "qam64", 1, 30, False, mode=1, columns=1))
+        f.append(Frame(rng, 1, 15, "qam4096", 1, 30, False, mode=1, columns=12))
+        f.append(Frame(rng, 1, 16, "qam4096", 1, 30, False, mode=1, columns=12, rows=1349))
+        f.append(Frame(rng, 1, 17, "qam4096", 1, 30, False, mode=1, columns=12, rows=1351))
+        f.append(Frame(rng, 1, 18, "qam4096", 1, 30, False, mode=1, columns=12,
+                       rows=1350 + (1 << 12)))
+        f.append(Frame(rng, 1, 19, "qam4096", 1, 30, False, mode=1, columns=12,
+                       rows=1350 + (1 << 13)))
+        f.append(Frame(rng, 1, 20, "qam4096", 1, 30, False, mode=1, columns=12, rows=0))
+        f.append(Frame(rng, 1, 21, "qam4096", 1, 30, False, mode=1, columns=12, rows=0xFFFF))
+        f.append(Frame(rng, 1, 22, "qam4096", 1, 30, False, mode=1, columns=12,
+                       spare={c: 0xFFFF | (31 << 16) for c in range(12, 24)}))
+    elif name == "table_twist_edges":
+        # one TWIST of a 24-column set (675 rows) at ROWS and ROWS + 1, at
+        # powers of two from 2^10 alone or plus a value below ROWS, at
+        # ROWS + 2^15 and at 65535; then 4,050 rows with 2^12 and 2^15 + 1,
+        # twists of ROWS - 1 on every column, and spare column words at 65535
+        for subslot, twist in enumerate([675, 676, 1 << 10, (1 << 10) + 674, (1 << 11) + 1,
+                                         (1 << 12) + 100, 1 << 13, (1 << 14) + 674, 1 << 15,
+                                         (1 << 15) + 675, 0xFFFF], start=1):
+            f.append(Frame(rng, subslot % 2, subslot, "qam4096", 1, 30, False, mode=1,
+                           columns=24, twists=one_twist(rng, 24, twist),
+                           demux=rng.permutation(24)))
+        f.append(Frame(rng, 1, 12, "qam16", 1, 30, False, mode=1, columns=4,
+                       twists=one_twist(rng, 4, 1 << 12)))
+        f.append(Frame(rng, 0, 13, "qam16", 1, 30, False, mode=1, columns=4,
+                       twists=one_twist(rng, 4, (1 << 15) + 1)))
+        f.append(Frame(rng, 0, 14, "qam4096", 1, 30, False, mode=1, columns=24, twists=[674] * 24))
+        f.append(Frame(rng, 1, 15, "qam4096", 1, 30, False, mode=1, columns=12,
+                       twists=rng.integers(0, 1350, 12),
+                       spare={c: 0xFFFF | (int(rng.integers(0, 32)) << 16) for c in range(12, 24)}))
+        f.append(Frame(rng, 0, 16, "qam4096", 1, 30, False, mode=1, columns=24,
+                       twists=rng.integers(0, 675, 24)))
+    elif name == "table_demux_edges":
+        # a DEMUX entry at COLUMNS, at 24 to 31, at a used entry plus a power
+        # of two, and a repeated entry, with served sets between, one of them
+        # with repeated and out-of-range entries in its spare column words
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 5, 24)))
+        f.append(Frame(rng, 1, 2, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 7, 31)))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 12, 28)))
+        f.append(Frame(rng, 1, 4, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=swap_demux(rng, 24, 0, 17)))
+        f.append(Frame(rng, 0, 5, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=swap_demux(rng, 8, 5, 13)))
+        f.append(Frame(rng, 1, 6, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=swap_demux(rng, 8, 0, 8)))
+        f.append(Frame(rng, 0, 7, "qam4096", 1, 30, False, mode=1, columns=12,
+                       demux=swap_demux(rng, 12, 3, 19)))
+        f.append(Frame(rng, 1, 8, "qam4096", 1, 30, False, mode=1, columns=12,
+                       demux=swap_demux(rng, 12, 3, 15)))
+        f.append(Frame(rng, 0, 9, "qam16", 1, 30, False, mode=1, columns=4,
+                       demux=swap_demux(rng, 4, 2, 6)))
+        f.append(Frame(rng, 1, 10, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=swap_demux(rng, 8, 1, 31)))
+        f.append(Frame(rng, 0, 11, "qam4096", 1, 30, False, mode=1, columns=24,
+                       demux=rng.permutation(24)))
+        f.append(Frame(rng, 1, 12, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=rng.permutation(8),
+                       spare={c: (int(rng.integers(0, 32)) << 16) for c in range(8, 24)}))
+        f.append(Frame(rng, 0, 13, "qam256", 1, 36, False, mode=1, columns=8,
+                       demux=rng.permutation(8)))
+    elif name == "table_groups_edges":
+        # K_GROUPS at and past the group count, up to 255, Q of 136, 180 and
+        # 128 where the rules allow 135 and 72, too many parity columns, and
+        # K_GROUPS 0 on a short frame with parity reordering, which is served
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 45, False))
+        f.append(Frame(rng, 1, 2, "qam4096", 1, 255, True))
+        f.append(Frame(rng, 0, 3, "qam4096", 1, 45, False, mode=1, columns=12))
+        f.append(Frame(rng, 1, 4, "qam4096", 1, 46, True))
+        f.append(Frame(rng, 0, 5, "qam4096", 1, 0, True))
+        f.append(Frame(rng, 1, 6, "qam4096", 1, 44, False))
+        f.append(Frame(rng, 0, 7, "qam4096", 0, 180, False))
+        f.append(Frame(rng, 1, 8, "qam4096", 0, 44, True))
+        f.append(Frame(rng, 0, 9, "qam4096", 0, 0, True))
+        f.append(Frame(rng, 1, 10, "qam4096", 1, 255, True, mode=1, columns=12))
+        f.append(Frame(rng, 1, 11, "qam16", 1, 0, True, mode=1, columns=4))
+        f.append(Frame(rng, 0, 12, "qpsk", 0, 52, True, mode=1, columns=2))
+        f.append(Frame(rng, 0, 13, "qam4096", 1, 40, True, mode=1, columns=12))
+        f.append(Frame(rng, 1, 14, "qam4096", 0, 45, True))
+    elif name == "table_class_edges":
+        # CLASS 3, CLASS 0 with BITS 6, 10 and 12, CLASS 1 with odd BITS and
+        # CLASS 2 with BITS 12, all of which divide N, each followed by a
+        # served frame on its lane
+        f.append(Frame(rng, 0, 1, "qam4096", 1, 30, False, table_class=3))
+        f.append(Frame(rng, 0, 2, "qam4096", 1, 30, False))
+        f.append(Frame(rng, 1, 3, "8psk", 1, 30, False, table_bits=6))
+        f.append(Frame(rng, 1, 4, "8psk", 1, 30, False))
+        f.append(Frame(rng, 0, 5, "32apsk", 1, 30, False, table_bits=10))
+        f.append(Frame(rng, 0, 6, "32apsk", 1, 30, False))
+        f.append(Frame(rng, 1, 7, "16apsk", 1, 30, False, table_bits=12))
+        f.append(Frame(rng, 1, 8, "qam4096", 1, 30, False))
+        f.append(Frame(rng, 0, 9, "qam256", 1, 30, False, table_bits=9))
+        f.append(Frame(rng, 1, 10, "qam16", 1, 30, False, table_bits=5))
+        f.append(Frame(rng, 1, 11, "qam16", 1, 30, False))
+        f.append(Frame(rng, 0, 12, "qam16", 1, 30, False, table_bits=3))
+        f.append(RotatedFrame(rng, 0, 13, "rqam16", 1, 30, False, random_basis(rng, 4), bits=12))
+        f.append(RotatedFrame(rng, 0, 14, "rqam64", 1, 30, False, limit_basis(rng, 6)))
+    elif name == "rot_basis_wrap":
+        # bases whose (2**h - 1) * (|U1| + |U2|) or the Q sum passes 2047 by
+        # a little more than 2^12 to 2^15, or is 4096 itself, each followed by
+        # a basis at the limit
+        f.append(RotatedFrame(rng, 0, 1, "rqam256", 1, 36, False, (137, -137, 50, -50)))
+        f.append(RotatedFrame(rng, 0, 2, "rqam256", 1, 36, False, limit_basis(rng, 8)))
+        f.append(RotatedFrame(rng, 0, 3, "rqam256", 1, 36, False, (547, 0, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 4, "rqam256", 1, 36, False, (-1093, 0, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 5, "rqam256", 1, 36, False, (-2048, 137, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 6, "rqam256", 1, 36, False, (100, 0, 137, -137)))
+        f.append(RotatedFrame(rng, 0, 7, "rqam256", 1, 36, False, (100, 0, -2048, -2048)))
+        f.append(RotatedFrame(rng, 0, 8, "rqam256", 1, 36, False, limit_basis(rng, 8)))
+        f.append(RotatedFrame(rng, 0, 9, "rqam64", 1, 30, False, (586, 0, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 10, "rqam64", 1, 30, False, limit_basis(rng, 6)))
+        f.append(RotatedFrame(rng, 0, 11, "rqam16", 1, 30, False, (0, -1366, 100, 0)))
+        f.append(RotatedFrame(rng, 0, 12, "rqam16", 1, 30, False, limit_basis(rng, 4)))
+        f.append(RotatedFrame(rng, 0, 13, "rqpsk", 1, 20, False, (-2048, -2048, 0, 100)))
+        f.append(RotatedFrame(rng, 0, 14, "rqpsk", 1, 20, False, limit_basis(rng, 2)))
     else:
         raise ValueError(name)
     return f
