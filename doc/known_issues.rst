@@ -9,7 +9,16 @@ second list names it as ``mutant ID``.
 Failing tests
 -------------
 
-No test of ``make test`` fails.
+- ``test-inpath colrow_wide_lanes-2``: two served short 4096-QAM column-row
+  frames side by side, 24 columns on the memory lane and 12 on the satellite
+  lane with their beats interleaved, end with the checker's "column-row
+  chunk completed over a full slot" near their last rows. Built without the
+  checkers the satellite frame ends without error after 674 of its 675
+  chunks, so one chunk is lost unreported. The column-row slot-full stall
+  was removed as unreachable (see Weaknesses), and this pairing reaches it.
+  Three of eight seeds fail, and the lanes swapped, 24 and 24 or 12 and 12
+  columns passed on every seed tried.
+- ``test-inpath colrow_wide_lanes-3``: the same case on another seed.
 
 Surviving mutants
 -----------------
@@ -272,13 +281,6 @@ These do not fail a test today.
   :doc:`architecture`, not on a proof. A held cell step also writes its slot,
   so that slot must be empty in every cycle of the hold, which the same
   assertion covers.
-- The column-row geometry check compares ROWS * COLUMNS with N in 18 bits,
-  so a table set whose product differs from N by a multiple of 2^18 passes
-  it (for example BITS 8, COLUMNS 16 and ROWS 20434 for a normal frame),
-  where :doc:`interface` requires the frame to end with TABLE. This was
-  found by reading the check, not by a test, and what the column-row unit
-  writes for such a frame was not examined. The check was kept as it is
-  when it lost its multiplier.
 - At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be
   told apart from a failed root count, so the length check is tested on the
   Berlekamp-Massey stage alone, with syndrome sets drawn directly

@@ -104,16 +104,16 @@ INPATH_RUNS := \
   table_demux_edges:127:+ready=80+hold=5000 \
   table_groups_edges:128:+ready=80+hold=5000 \
   table_class_edges:129:+ready=80+hold=5000 \
-  rot_basis_wrap:130:+ready=80+hold=5000
+  rot_basis_wrap:130:+ready=80+hold=5000 \
+  colrow_rows_wrap:120:+no_stall=1 \
+  colrow_rows_wrap:121:+ready=60+hold=3000+gap=10 \
+  colrow_rows_wrap_short:122:+no_stall=1 \
+  colrow_rows_wrap_short:123:+ready=60+hold=3000+gap=10
 
 # runs that fail today and are listed in the known issues; they run in
 # test-inpath only, so that the mutant runs in the simulator never count a
 # failure that is already there as a kill
 INPATH_KNOWN_RUNS := \
-  colrow_rows_wrap:120:+no_stall=1 \
-  colrow_rows_wrap:121:+ready=60+hold=3000+gap=10 \
-  colrow_rows_wrap_short:122:+no_stall=1 \
-  colrow_rows_wrap_short:123:+ready=60+hold=3000+gap=10 \
   colrow_wide_lanes:2:+no_stall=1 \
   colrow_wide_lanes:3:+no_stall=1
 
