@@ -197,7 +197,7 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | registers | 68,247 | 15,511 | 53,029 (41,508) | +17 | +117 | `make synth-regs` |
 | cell input | 15,100 | 3,312 | 17,445 (15,135) | +32 | +102 | `make synth-cellin` |
 | demapper | 225,013 | 39,841 | 31,785 | +45 | +150 | `make synth-demap` |
-| bit deinterleaver | 219,705 | 52,430 | 51,834 (20,410) | +91 | +97 | `make synth-bitdi` |
+| bit deinterleaver | 218,890 | 52,430 | 51,830 (20,410) | +84 | +108 | `make synth-bitdi` |
 | pool | 53,241 | 10,132 | 226,597 (218,775) | +32 | -62 | `make synth-pool` |
 | sequencer | 11,681 | 2,337 | 1,821 | +14 | +78 | `make synth-seq` |
 | LDPC core | 334,107 | 42,910 | 180,860 (137,200) | +13 | +92 | `make synth-ldpc` |
@@ -268,7 +268,7 @@ take any value (see the known issues).
 | demapper | 248,419 | 0 | 33,247 | 47.1% | +300 / 0 | +27 / 0 | +379 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-demap` |
 | BCH decoder | 253,668 | 0 | 29,505 | 29.7% | +338 / 0 | +17 / 0 | +529 / 0 | +15 / 0 | 0 | 0 | equal, x as any value | `make pnr-bch` |
 | pool | 168,446 | 414 | 237,216 | 46.2% | +95 / 0 | +16 / 0 | +225 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
-| bit deinterleaver | 254,646 | 89 | 54,435 | 46.9% | +464 / 0 | +37 / 0 | +586 / 0 | +17 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
+| bit deinterleaver | 255,156 | 89 | 54,470 | 47.0% | +431 / 0 | +53 / 0 | +588 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 622,180 | 679 | 202,369 | 38.1% | +113 / 0 | +47 / 0 | +216 / 0 | +22 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
 | whole small build | 1,260,829 | 992 | 456,489 | 36.9% | +275 / 0 | +17 / 0 | +746 / 0 | +7 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
