@@ -14,10 +14,14 @@ Failing tests
   lane with their beats interleaved, end with the checker's "column-row
   chunk completed over a full slot" near their last rows. Built without the
   checkers the satellite frame ends without error after 674 of its 675
-  chunks, so one chunk is lost unreported. The column-row slot-full stall
-  was removed as unreachable (see Weaknesses), and this pairing reaches it.
-  Three of eight seeds fail, and the lanes swapped, 24 and 24 or 12 and 12
-  columns passed on every seed tried.
+  chunks, so one chunk is lost unreported. The chunk queue always serves the
+  memory lane's column-row chunks first, so the 24 chunks of the memory
+  frame's last row hold the satellite lane's two-chunk output buffer full
+  for about 15 cycles. Its drain stops while the satellite input goes on at
+  a cell a cycle, and a column then completes its next chunk over a slot
+  not yet drained. The argument in :doc:`architecture` that made the slot
+  stall unreachable counts only a drain stopped by a full queue, which also
+  stops the input. Of the first 40 seeds of the scenario, 13 fail.
 - ``test-inpath colrow_wide_lanes-3``: the same case on another seed.
 
 Surviving mutants
@@ -269,7 +273,7 @@ These do not fail a test today.
   four words were queued in the unit bench at full pool rate
   (``test-inpath``), and no cell was refused in ``input_rate`` with both
   lanes busy. The column-row drain with both lanes sharing the chunk queue
-  was not worked out.
+  was not worked out, and it fails (``colrow_wide_lanes`` in Failing tests).
 - A column-row frame with one parity group completes a word with every LLR,
   so behind a long drain it could reach its own close with its own words still
   queued. Those words keep landing during its drain by design, but no bench
@@ -278,7 +282,8 @@ These do not fail a test today.
   removed as unreachable. The bound checker asserts in every simulation that
   no chunk completes over a full slot and that a piece needing a store entry
   finds one. Both rest on the bench runs and on the argument in
-  :doc:`architecture`, not on a proof. A held cell step also writes its slot,
+  :doc:`architecture`, not on a proof, and ``colrow_wide_lanes`` (Failing
+  tests) completes a chunk over a full slot. A held cell step also writes its slot,
   so that slot must be empty in every cycle of the hold, which the same
   assertion covers.
 - At the BCH decoder's ports a Berlekamp-Massey length above ``t`` cannot be

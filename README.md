@@ -66,6 +66,9 @@ LPDDR interface (built and tested as a unit, not yet connected), a second 360-la
 reordering, baseband descrambling and mode adaptation to transport-stream
 and GSE output, and iterative demapping with decoder feedback. Column-row
 deinterleaving with parity reordering is served for the DVB-S2 shapes only.
+Two column-row frames of different column counts on the two lanes at once
+can lose a chunk of the satellite lane's frame without an error (known
+issues, Failing tests).
 The codes and tables are the team's own and make no claim of conformance.
 The targets that it misses and its known weaknesses are listed in
 `doc/known_issues.rst`.
