@@ -466,22 +466,36 @@ Missed targets
   proofs run one after another and ``tdi_order`` and ``tdi_deep`` take
   about 2,000 s each on the shared cores.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
-  estimate of the laid-out block (README, Synthesis), the whole large build
-  with 2 ps and the BCH decoder with 4 ps to spare. With ideal clocks and
-  no repair both whole builds meet (+63 ps large, ``make synth-top``, and
-  +22 ps small, ``make synth-top-small``), and two units miss under the
-  port budgets of ``syn/mgz.sdc``: the pool by 62 ps (the cell input's
-  frame request ``cellin_pool_alloc_req`` into the subslot status
-  ``sub_status_q``, a port path that no split of the cycle between the two
-  units fits) and the time deinterleaver on earlier runs (its own item
-  above). In the whole builds the synthesis leaves nets of more than about
-  40 loads unbuffered for the layout, and its ideal-clock timing counts
-  them so, which a unit run of the same RTL does not do to the same
-  extent. A change in one unit can therefore move the worst whole-build
-  path into another unit, and whole-build figures have moved by tens of
-  picoseconds between runs of nearly the same RTL, so margins of this size
-  are not firm. Every layout run meets the clock at both corners after
-  routing (README, Layout).
+  estimate of the laid-out block (README, Synthesis), the BCH decoder with
+  4 ps and the whole small build with 5 ps to spare. With ideal clocks and
+  no repair the whole small build meets (+14 ps, ``make
+  synth-top-small``), and the whole large build misses by 85 ps (``make
+  synth-top``). Its failing paths run from the cell input's admission
+  state (``u_cellin.u_admit.state_q``) through the register block's write
+  refusal, which compares the access with the admission of the same cycle,
+  into the write enables of the MODCOD map (``u_regs.u_bank.modcod_q``),
+  over nets of 60 and 90 loads that the synthesis leaves unbuffered. The
+  register block and the cell input are unchanged since a run of the same
+  build that met by 63 ps, in which only the bit deinterleaver's
+  column-row frame length check differed, so the miss comes from the
+  synthesis' different structure of nearly the same design. Taking the
+  global, map and stream writes before the refusal, since those regions
+  are never refused, gave +42 ps, but the register block's layout with
+  that change missed by 58 ps at the slow corner on the port path from the
+  cell input's code slot (``cellin_regs_code_slot``) to its code bank
+  (``regs_cellin_code_bank``), which the change does not touch, so it was
+  not kept. Two units miss with ideal clocks under the port budgets of
+  ``syn/mgz.sdc``: the pool by 62 ps (the cell input's frame request
+  ``cellin_pool_alloc_req`` into the subslot status ``sub_status_q``, a
+  port path that no split of the cycle between the two units fits) and the
+  time deinterleaver on earlier runs (its own item above). In the whole
+  builds the synthesis leaves nets of more than about 40 loads unbuffered
+  for the layout, and its ideal-clock timing counts them so, which a unit
+  run of the same RTL does not do to the same extent. A change in one unit
+  can therefore move the worst whole-build path into another unit, and
+  whole-build figures have moved by tens of picoseconds between runs of
+  nearly the same RTL, so margins of this size are not firm. Every layout
+  run meets the clock at both corners after routing (README, Layout).
 - Port budgets: the connections closest to their budget are the cell
   input's frame request to the pool (above), the pool's frame offer that
   the sequencer takes into ``seq_regs_desc_rd_valid`` (+5 to +8 ps at the

@@ -160,10 +160,10 @@ a top-level test in the large build.
 | cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
-| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +2 ps | `make synth-top` |
-| the same, whole small build | 0 ps or more | +13 ps | `make synth-top-small` |
-| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | +63 ps (not firm, see the known issues) | `make synth-top` |
-| the same, whole small build | 0 ps or more | +22 ps (not firm, see the known issues) | `make synth-top-small` |
+| worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +13 ps | `make synth-top` |
+| the same, whole small build | 0 ps or more | +5 ps | `make synth-top-small` |
+| worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -85 ps (missed, see the known issues) | `make synth-top` |
+| the same, whole small build | 0 ps or more | +14 ps (not firm, see the known issues) | `make synth-top-small` |
 | line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.6% lines, 99.0% branches (the time deinterleaver's unit included); every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 86.0 minutes, passed (limit and aim missed, see the known issues) | `.ci/run` |
 
@@ -206,8 +206,8 @@ netlist's slack with ideal clocks and fan-out wire loads, before any repair.
 | LDPC core | 334,107 | 42,910 | 180,860 (137,200) | +13 | +92 | `make synth-ldpc` |
 | BCH decoder | 181,235 | 10,544 | 24,854 | +4 | +163 | `make synth-bch` |
 | output | 9,221 | 1,390 | 1,264 | +110 | +205 | `make synth-out` |
-| whole large build | 1,108,821 | 179,834 | 588,871 (433,028) | +2 | +63 | `make synth-top` |
-| whole small build | 784,627 | 144,029 | 426,535 (314,403) | +13 | +22 | `make synth-top-small` |
+| whole large build | 1,112,048 | 179,834 | 589,159 (433,028) | +13 | -85 | `make synth-top` |
+| whole small build | 782,412 | 144,029 | 426,524 (314,403) | +5 | +14 | `make synth-top-small` |
 
 Every row comes from a run on the final RTL with the constraints of
 `syn/mgz.sdc`. The rows of the cell input, demapper, bit deinterleaver,
@@ -219,10 +219,12 @@ connection (doc/architecture.rst, Port budgets), so that the shares of a
 path from a register of one unit to a register of another add up to one
 period, and the block's own ports keep 30% of the cycle for the far side.
 Port delays count from a virtual clock at the registers. Every unit and
-both whole builds meet the clock at the estimate, and with ideal clocks
-every unit but the pool, which misses on the cell input's frame request,
-and both whole builds meet it. That miss, and how far such figures move
-between runs, are listed in `doc/known_issues.rst`.
+both whole builds meet the clock at the estimate. With ideal clocks every
+unit but the pool, which misses on the cell input's frame request, and the
+whole small build meet it, and the whole large build misses by 85 ps on a
+path from the cell input's admission into the register block's MODCOD map.
+Those misses, and how far such figures move between runs, are listed in
+`doc/known_issues.rst`.
 The rotated class doubles the demapper (107,020 cells and 20,871 flops
 before it). The 64-entry chunk queue moved the bit deinterleaver's chunk
 queue from flops into three register-file macros.
