@@ -1960,9 +1960,9 @@ first frame was granted, and from there the pool's room signal made
 run                    result                                  wall time
 =====================  ======================================  ==========
 ``make gate-reset``    pass, 4,017 core cycles sampled         1 min
-``make gate-sim``      pass, 753 checks in 162,924 cycles      9 min
+``make gate-sim``      pass, 753 checks in 162,924 cycles      11 min
 =====================  ======================================  ==========
 
 Both runs were made on the netlist of the whole small build from ``make
-synth-top-small`` on the final RTL (784,627 cells and 144,029 flops), on a
+synth-top-small`` on the final RTL (782,412 cells and 144,029 flops), on a
 loaded machine, so their wall times include compilation and contention.
