@@ -275,7 +275,7 @@ take any value (see the known issues).
 | pool | 168,446 | 414 | 237,216 | 46.2% | +95 / 0 | +16 / 0 | +225 / 0 | +27 / 0 | 0 | 0 | equal, x as any value | `make pnr-pool` |
 | bit deinterleaver | 255,156 | 89 | 54,470 | 47.0% | +431 / 0 | +53 / 0 | +588 / 0 | +21 / 0 | 0 | 0 | equal, x as any value | `make pnr-bitdi` |
 | LDPC core | 622,180 | 679 | 202,369 | 38.1% | +113 / 0 | +47 / 0 | +216 / 0 | +22 / 0 | 0 | 0 | equal, x as any value | `make pnr-ldpc` |
-| whole small build | 1,260,829 | 992 | 456,489 | 36.9% | +275 / 0 | +17 / 0 | +746 / 0 | +7 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
+| whole small build | 1,250,003 | 992 | 456,546 | 36.9% | +122 / 0 | +42 / 0 | +655 / 0 | +15 / 0 | 0 | 0 | equal, x as any value | `make pnr-small` |
 
 ### Time and cell deinterleaver, as a unit
 
