@@ -157,7 +157,7 @@ a top-level test in the large build.
 | cells refused at the demapper and bit deinterleaver inputs inside a frame, short 4096-QAM frames of one pass each (CAP 1 or bypass) back to back on the memory lane, filling quarters of normal slots whose other quarters are being decoded, while the satellite port sends at one cell a satellite cycle: 56 frames small (two cases of 28, the memory stream capped in one and in bypass in the other), 48 large | none | none in either build (659 cycles of chunk backpressure from the pool large, 36 and 45 small) | `make test-top-input_rate_onepass` |
 | defines of the C register header equal to the testbench's register map, written from `doc/interface.rst` | every define | 308 of 308 | `make test-header` |
 | rotated raw bit metrics of the model by the row and column method against every point's full metric, random and extreme cells, weights and bases | equal bit for bit | equal | `make model-test` |
-| cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 43 runs | `make sim-inpath` |
+| cells refused by the demapper and bit deinterleaver at full pool rate, QPSK to 4096-QAM, 8PSK to 32APSK and rotated QPSK to 256-QAM (SHIFT 0 and 63, noise scale 65,535 among them), whole frames, column-row frames back to back; every LLR equal to the bench's reference | none | none, 65 runs | `make sim-inpath` |
 | idle cycles at the demapper input between back-to-back memory frames, fixed memory latency | none | none (the next frame's header and 64 table words fill the 65 cycles between frames) | `make test-cellin` |
 | loss against floating-point sum-product at 10% FER, 500 frames a point, 50 iterations (reference model) | at most 0.3 dB | 0.09 dB short 1/2, 0.03 dB short 9/10 | `make accuracy` |
 | worst setup slack at 2,222 ps, synthesis estimate at the slow corner, whole large build | 0 ps or more | +13 ps | `make synth-top` |
