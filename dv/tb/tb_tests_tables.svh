@@ -57,14 +57,14 @@ endfunction
 
 function automatic string probe_label(table_probe_t probe);
   string label = $sformatf(
-      "CLASS %0d BITS %0d MODE %0d COLUMNS %0d ROWS %0d%s",
+      "CLASS %0d BITS %0d MODE %0d COLUMNS %0d ROWS %0d",
       probe.demapper_class,
       probe.bits,
       probe.mode,
       probe.columns,
-      probe.rows,
-      probe.normal ? " (normal frame)" : ""
+      probe.rows
   );
+  if (probe.normal) label = {label, " (normal frame)"};
   if (probe.twist_column >= 0) begin
     label = {label, $sformatf(", TWIST[%0d] %0d", probe.twist_column, probe.twist)};
   end
