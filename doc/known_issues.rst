@@ -24,6 +24,16 @@ Failing tests
   stops the input. Of the first 40 seeds of the scenario, 13 fail.
 - ``test-inpath colrow_wide_lanes-3``: the same case on another seed.
 
+- ``test-top tables_bits_limit``: memory frames whose table set gives BITS
+  15 (CLASS 0, 1 and 2, MODE 0 and 1) with a cell count of N / 15 (1,080
+  short, 4,320 normal) end with CELL_COUNT and no ERR_CAUSE bit, where
+  :doc:`interface` (Memory frames, Table sets) gives TABLE and
+  ERR_CAUSE.TABLE, because the count does not differ from N / BITS and the
+  set is not served. The cell input's admission knows N / BITS only for
+  BITS 2 to 12 and takes every other BITS as a wrong count. The frame is
+  not read and the frames after it decode as usual.
+- ``test-top-large tables_bits_limit``: the same in the large build.
+
 Surviving mutants
 -----------------
 
