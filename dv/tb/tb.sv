@@ -331,6 +331,7 @@ module tb #(
 `endif
   `include "tb_tests_rotated.svh"
   `include "tb_tests_last_pass.svh"
+  `include "tb_tests_fields.svh"
 
   // each test file dispatches its own tests
   task automatic run_test(input string name);
@@ -340,6 +341,7 @@ module tb #(
     if (!found) run_periph_test(name, found);
     if (!found) run_rotated_test(name, found);
     if (!found) run_last_pass_test(name, found);
+    if (!found) run_fields_test(name, found);
     if (!found) run_gate_test(name, found);
 `ifndef MGZ_GATE_LEVEL
     if (!found) run_perf_test(name, found);
