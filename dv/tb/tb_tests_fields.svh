@@ -1034,11 +1034,61 @@ task automatic test_fields_slots();
   wait_idle(400, ok);
 endtask
 
+// memory frames whose BITS divides N but is not served: the cell count
+// N / BITS is right, so each ends with TABLE, not CELL_COUNT; four of
+// rotated sets from the model, and square QAM with BITS 15 and 1, which
+// the test writes over two sets of the case
+task automatic test_fields_bits();
+  bit ok;
+  int memory[$];
+  int unsigned indices[$];
+  int unsigned square_bits[int unsigned];
+  int unsigned table_errors = 0;
+  logic [31:0] words[$];
+  logic [31:0] status1;
+  start_case("top_fields_bits", 8, ok);
+  if (!ok) return;
+  pick_frames(0, frames_of(0), memory, ok);
+  if (!ok) return;
+  square_bits[5] = 15;
+  square_bits[6] = 1;
+  foreach (square_bits[set]) begin
+    read_table_set(set, words, ok);
+    if (!ok) return;
+    words[TBL_MOD][7:4] = 4'(square_bits[set]);
+    for (int unsigned w = 0; w < 64; w++) u_axil.reg_write(table_reg(set, 0, w), words[w]);
+    u_axil.reg_write(REG_TABLE_COMMIT, set);
+  end
+  expect_all();
+  foreach (memory[n]) begin
+    int unsigned frame = memory[n];
+    int unsigned set = frames[frame].table_set;
+    if (square_bits.exists(set)) begin
+      tb_check_eq(64'(frames[frame].cells * square_bits[set]), 64'(FIELDS_SHORT_N), $sformatf(
+                  "cells of the square QAM frame of %0d bits a cell", square_bits[set]));
+      u_score.expect_error(0, frames[frame].index, 4'(ERROR_TABLE));
+    end
+    status1 = expected_word(0, frames[frame].index, 1);
+    if (status1[19:16] == 4'(ERROR_TABLE)) table_errors++;
+    indices.push_back(frames[frame].index);
+  end
+  tb_check(table_errors >= 6 && table_errors < memory.size(),
+           "case top_fields_bits needs TABLE frames and good ones");
+  offer_lane(0, ok);
+  if (!ok) return;
+  collect_or_report(FRAME_CYCLES, ok);
+  if (!ok) return;
+  check_record_totals(0, indices);
+  u_axil.reg_check(REG_ERR_CAUSE, ERR_TABLE_MASK);
+  wait_idle(400, ok);
+endtask
+
 task automatic run_fields_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "fields_edges": test_fields_edges();
     "fields_slots": test_fields_slots();
+    "fields_bits": test_fields_bits();
     default: found = 1'b0;
   endcase
 endtask
