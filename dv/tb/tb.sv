@@ -332,6 +332,7 @@ module tb #(
   `include "tb_tests_rotated.svh"
   `include "tb_tests_last_pass.svh"
   `include "tb_tests_tables.svh"
+  `include "tb_tests_fields.svh"
 
   // each test file dispatches its own tests
   task automatic run_test(input string name);
@@ -342,6 +343,7 @@ module tb #(
     if (!found) run_rotated_test(name, found);
     if (!found) run_last_pass_test(name, found);
     if (!found) run_tables_test(name, found);
+    if (!found) run_fields_test(name, found);
     if (!found) run_gate_test(name, found);
 `ifndef MGZ_GATE_LEVEL
     if (!found) run_perf_test(name, found);
