@@ -33,6 +33,11 @@ Failing tests
   BITS 2 to 12 and takes every other BITS as a wrong count. The frame is
   not read and the frames after it decode as usual.
 - ``test-top-large tables_bits_limit``: the same in the large build.
+- ``test-top fields_bits``: the same cause for memory frames of BITS 1
+  (16,200 cells, square QAM) and BITS 15 (rotated and square QAM), which
+  end with CELL_COUNT instead of TABLE. The test's rotated frames of BITS 3
+  and 9 end with TABLE as they should.
+- ``test-top-large fields_bits``: the same in the large build.
 
 Surviving mutants
 -----------------
