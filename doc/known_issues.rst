@@ -412,6 +412,28 @@ These do not fail a test today.
     short-copy tests bound the failed TI block's write bursts from above
     only, because bands completed before the short end may be written.
 
+- :doc:`interface` gives no rule for a code whose DESC_BASE + DESC_COUNT
+  passes the 16,384 entries of the descriptor store. The sequencer reads
+  such a list on from entry 0, while a register write is refused only
+  inside ``[DESC_BASE, DESC_BASE + DESC_COUNT)``, so the entries it reads
+  from 0 on can be rewritten while its frames are in flight (found by
+  reading the sequencer and the register block; ``fields_edges`` checks
+  the refusal side only).
+- K_BCH has no stated range and is not checked. A K_BCH above K makes the
+  BCH decoder read hard decisions past the frame's own groups, which
+  belong to other frames, into the record, and one above 65,408 makes the
+  record's write run 16 bytes into the next record (found by reading).
+- A DESC_WR written at or above DESC_SIZE, or a DESC_SIZE lowered below
+  DESC_RD while the ring is in use, makes the engine read descriptors
+  without meeting the write index, and an OUT_SIZE lowered below OUT_WR
+  makes it write records past the ring. :doc:`interface` gives no rule for
+  indices outside their ring (found by reading).
+- The reference model takes the cell count of a memory frame as
+  ``N // BITS``, so for a BITS that does not divide N (7 or 11) it accepts
+  the rounded-down count and gives TABLE, where :doc:`interface` gives
+  CELL_COUNT. No test depends on it. A rotated table set of BITS 1 stops the
+  model with a division by zero.
+
 Missed targets
 --------------
 
