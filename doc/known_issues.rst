@@ -486,22 +486,17 @@ Missed targets
 
 - CI time: ``.ci/run`` on a clean clone of the final tree, confined to two
   cores (``taskset -c 2,3``) with an empty home directory, passed in
-  5,161 s (86.0 minutes) with 9,065 s of user and 543 s of system
-  time. ``make test`` passed 2,348 tests with none failed, and coverage gave
-  99.6% of lines and 99.0% of branches. That misses the limit of 80
-  minutes, and the aim of 30. On two cores the run cannot end within 80
-  minutes while its CPU time exceeds 9,600 s. A run of the same RTL from
-  an earlier commit, on cores 0 and 1 while layout used other cores for its
-  first 35 minutes, took 5,366 s (89.4 minutes) with 9,867 s of CPU time.
-  In that run every step took 18% to 25% more CPU time than in the
-  71.7-minute run of :doc:`verification`, ``make formal`` among them
-  (2,490 s against 2,017 s), most of whose time goes to the time
-  deinterleaver's proofs, which are unchanged since that run. Most of the
-  growth is therefore in the machine's speed, not in the work. The
-  newest top-level test, ``sat_overflow_rate``, adds about 2% of the
-  top-level simulation cycles. ``make formal`` ends last, because its
-  proofs run one after another and ``tdi_order`` and ``tdi_deep`` take
-  about 2,000 s each on the shared cores.
+  5,922 s (98.7 minutes) with 10,026 s of user and 649 s of system time.
+  ``make test`` passed 2,373 tests and failed the 6 listed above, and
+  coverage gave 99.6% of lines and 99.1% of branches. That misses the
+  limit of 80 minutes, and the aim of 30. On two cores the run cannot end
+  within 80 minutes while its CPU time exceeds 9,600 s. ``make formal``
+  ends last (5,762 s into the run), because its proofs run one after
+  another and ``tdi_order`` and ``tdi_deep`` took 2,274 s and 2,335 s,
+  and ``make test`` ended at 4,599 s. The new table-set and field tests
+  and input-path runs add to a run that already missed the limit at
+  86.0 minutes, and an earlier run of nearly the same work took 71.7
+  minutes (:doc:`verification`), so machine speed also moves the figure.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (README, Synthesis), the BCH decoder with
   4 ps and the whole small build with 5 ps to spare. With ideal clocks and
