@@ -493,10 +493,9 @@ Missed targets
   within 80 minutes while its CPU time exceeds 9,600 s. ``make formal``
   ends last (5,762 s into the run), because its proofs run one after
   another and ``tdi_order`` and ``tdi_deep`` took 2,274 s and 2,335 s,
-  and ``make test`` ended at 4,599 s. The new table-set and field tests
-  and input-path runs add to a run that already missed the limit at
-  86.0 minutes, and an earlier run of nearly the same work took 71.7
-  minutes (:doc:`verification`), so machine speed also moves the figure.
+  and ``make test`` ended at 4,599 s. An earlier tree with nearly the
+  same work took 71.7 minutes (:doc:`verification`), so the figure also
+  moves with the machine's speed.
 - Clock: every unit and both whole builds meet 2,222 ps at the synthesis
   estimate of the laid-out block (README, Synthesis), the BCH decoder with
   4 ps and the whole small build with 5 ps to spare. With ideal clocks and

@@ -164,7 +164,7 @@ a top-level test in the large build.
 | the same, whole small build | 0 ps or more | +5 ps | `make synth-top-small` |
 | worst setup slack at 2,222 ps with ideal clocks, whole large build | 0 ps or more | -85 ps (missed, see the known issues) | `make synth-top` |
 | the same, whole small build | 0 ps or more | +14 ps (not firm, see the known issues) | `make synth-top-small` |
-| line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.6% lines, 99.0% branches (the time deinterleaver's unit included); every cover point of the test plan hit | `make coverage` |
+| line and branch coverage of the RTL, bound checkers, macro models and elaboration-only functions excluded | 90% | 99.6% lines, 99.1% branches (the time deinterleaver's unit included); every cover point of the test plan hit | `make coverage` |
 | wall time of the whole CI run on a clean clone, confined to two cores, empty home directory | at most 80 minutes, aim 30 | 98.7 minutes, passed (limit and aim missed, see the known issues) | `.ci/run` |
 
 ### Rotated 16-QAM on a fading channel
